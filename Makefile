@@ -1,0 +1,48 @@
+# oxbow-monitor: lint, test and elab targets. Every build goes under build/.
+SHELL := /bin/bash
+RTL_F     := rtl/oxbow.f
+RTL_FILES := $(shell cat $(RTL_F))
+BUILD     := build
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+
+# Sources Verible must find formatted: the RTL and the SystemVerilog testbenches.
+FORMAT_FILES := $(RTL_FILES) rtl/oxbow_assert.svh $(wildcard tests/unit/*/*.sv tests/top/*.sv formal/*.sv)
+
+.PHONY: all lint lint-verilator lint-slang lint-format format elab test clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -Irtl lint/verilator.vlt -f $(RTL_F) --top-module oxbow_monitor
+
+lint-slang:
+	$(SLANG) -Irtl --top oxbow_monitor -f $(RTL_F)
+
+lint-format:
+	$(VERIBLE_FORMAT) --verify $(FORMAT_FILES)
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(FORMAT_FILES)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log flow/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# All unit and top-level tests listed in tests/cases/*.list; prints 'N passed, N failed'.
+test:
+	bash tests/run_tests.sh
+
+# One test: make run-test T=<unit name or top test name>
+run-test:
+	bash tests/run_tests.sh $(T)
+
+clean:
+	rm -rf $(BUILD)
