@@ -645,6 +645,29 @@ edge leave it set; an event and a WC of DROP_CNT at the same edge give 1.
 rises one cycle after the status bit that causes it and falls one cycle after
 the clear.
 
+Event edges. Each sticky bit is set at the edge of its event, and a read
+sampled at that edge still returns the old value:
+
+============== ===============================================================
+bit            edge at which it is set
+============== ===============================================================
+SYNC_EARLY     t_s + 2 for a sync sampled at t_s while BUSY (when frame_sched
+               acts on it)
+SYNC_MISSING   the frame-start edge (t = 3) of a free-running frame
+DROP           the push edge of the dropped record (DROP_CNT counts there)
+ERROR          the push edge of a record with an error status, stored or
+               dropped
+SPARE          the trim update edge (C_PUSH_OFS) at which a request rises
+============== ===============================================================
+
+LIVE and FRAME_NUM read the state as held just before the read edge:
+RUNNING rises at the frame-start edge and falls at t = FRAME_BUSY + 2;
+FREE_RUN and FRAME_NUM change at the frame-start edge; STOPPED rises at the
+first edge at which frame_sched samples ENABLE = 0 while not busy (or at the
+end of the busy window with ENABLE = 0) and falls at the first edge at which it
+samples ENABLE = 1. A W1C write to SPARE clears ``spare_req_o`` at the write
+edge; a WC write to DROP_CNT clears it at the write edge.
+
 10. Reset
 =========
 
