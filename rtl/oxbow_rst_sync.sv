@@ -4,4 +4,28 @@ module oxbow_rst_sync (
     input  logic rst_ni,
     output logic rst_no
 );
+
+  `include "oxbow_assert.svh"
+
+  // A one shifts in behind the release; the asserting edge bypasses the
+  // clock through the asynchronous clears, so reset is never late.
+  logic release_meta_q;
+  logic release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_meta_q <= 1'b0;
+      release_q      <= 1'b0;
+    end else begin
+      release_meta_q <= 1'b1;
+      release_q      <= release_meta_q;
+    end
+  end
+
+  assign rst_no = release_q;
+
+  // Released reset stays released until rst_ni asserts again
+  `OXB_ASSERT_NEXT(a_release_holds, rst_no, rst_no, clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_rst_known, rst_no, clk_i, rst_ni)
+
 endmodule

@@ -6,4 +6,27 @@ module oxbow_sync_cell (
     input  logic d_i,
     output logic q_o
 );
+
+  `include "oxbow_assert.svh"
+
+  // The first stage may go metastable; the second gives it a full cycle to
+  // resolve before any logic sees the level.
+  logic meta_q;
+  logic sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
+    end else begin
+      meta_q <= d_i;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign q_o = sync_q;
+
+  `OXB_ASSERT_NEXT(a_two_stage_delay, 1'b1, sync_q == $past(meta_q), clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_q_known, q_o, clk_i, rst_ni)
+
 endmodule
