@@ -1,0 +1,911 @@
+/* oxbow_ref.c: cycle-level reference of every output port of oxbow_monitor,
+ * written from the specification (sections 3 to 10). One state struct; each
+ * call of oxm_ref_edge() is one rising edge of clk_i and computes the state
+ * held after it from the state held before it and the inputs sampled at it. */
+#include <stdint.h>
+#include <string.h>
+
+#include "oxbow_model.h"
+#include "oxbow_model_params.h"
+
+/* frame_sched states (4.3). STARTING is the edge t = 2 at which a frame was
+ * accepted; the frame is committed and its frame-start edge is the next. */
+#define FS_STOPPED 0
+#define FS_WAIT 1
+#define FS_STARTING 2
+#define FS_BUSY 3
+
+/* Register map (9.3), word addresses */
+#define A_ID 0x00
+#define A_PARAM0 0x01
+#define A_PARAM1 0x02
+#define A_PARAM2 0x03
+#define A_CTRL 0x04
+#define A_FRAME_PERIOD 0x05
+#define A_CH_EN 0x06
+#define A_RECAL_EN 0x07
+#define A_TRIM_LIMIT 0x08
+#define A_DM_TIMEOUT 0x09
+#define A_FLOOR_CODE 0x0A
+#define A_SM_TABLE 0x0B
+#define A_STATUS 0x0C
+#define A_IRQ_EN 0x0D
+#define A_LIVE 0x0E
+#define A_FRAME_NUM 0x0F
+#define A_DROP_CNT 0x10
+#define A_SPARE 0x11
+#define A_TRIM0 0x20
+#define ADDR_MASK 0x3F
+
+#define ST_SYNC_EARLY 0x01
+#define ST_SYNC_MISSING 0x02
+#define ST_DROP 0x04
+#define ST_ERROR 0x08
+#define ST_SPARE 0x10
+#define ST_MASK 0x1F
+
+#define ID_VALUE 0x4F580100u
+#define FRAME_PERIOD_MASK 0xFFFFFF
+#define TIMEOUT_MASK 0x7FF
+#define SM_TABLE_MASK 0x7777 /* bit 4m+3 reads 0 */
+#define SM_TABLE_RST 0x3210
+#define FRAME_PERIOD_RST 25000
+#define TRIM_LIMIT_RST 1000
+#define FLOOR_CODE_RST 20
+#define DROP_CNT_MAX 0xFFFF
+#define FRAME_NUM_MASK 0xFFFF
+#define TRIM_SIGN_BIT (1 << OXM_DAC_BITS)
+#define TRIM_MASK ((1 << (OXM_DAC_BITS + 1)) - 1)
+#define PRELOAD_PENDING_BIT 31
+
+/* Delay readout phases within a slot (6.2) */
+#define DLY_WATCH 0
+#define DLY_CAPTURE 1
+#define DLY_DONE 2
+
+/* Shadowed registers: the shadow bank and the active bank (9.2). */
+typedef struct {
+  int filter;
+  int frame_period;
+  int ofs_mask;
+  int dly_mask;
+  int recal_mask;
+  int trim_limit;
+  int dm_timeout;
+  int floor_code;
+  int sm_table;
+} ref_cfg_t;
+
+typedef struct {
+  /* reset synchronizer: edges sampled with rst_ni high since it rose */
+  int rst_edges;
+
+  /* two-flop synchronizers; sync has a third flop for the edge detector */
+  int sync_ff1;
+  int sync_ff2;
+  int sync_ff3;
+  int comp_ff1;
+  int comp_ff2;
+  int finish_ff1;
+  int finish_ff2;
+
+  /* frame_sched (4.3, 4.4) */
+  int fs_state;
+  int virtual_frame; /* the WAIT after reset or STOPPED: no slots, no busy window */
+  int frame_t;       /* frame time of the last edge */
+  int start_free_run;
+  int free_run;
+  int frame_num;
+
+  /* csr (9) */
+  ref_cfg_t shadow;
+  ref_cfg_t active;
+  int enable;
+  int hold;
+  int irq_en;
+  int status;
+  int drop_cnt;
+  int preload[OXM_NUM_CH];
+  int preload_pending;
+
+  /* trim_bank (7) */
+  int trim[OXM_NUM_CH];
+  int spare;
+
+  /* offset_search (5): the running search and the slot's outcome */
+  int code;
+  int found;
+  int found_beta;
+  int found_sign;
+  int found_setting;
+  int every_decision_one;
+  int every_decision_zero;
+  int every_result_zero;
+  int last_code;
+  int sample_ones;
+  int sample_count;
+  int ofs_status;
+  int ofs_beta;
+  int ofs_sign;
+  int ofs_setting;
+
+  /* delay_readout (6) */
+  int dly_phase;
+  int dly_capture_c;
+  int dly_status;
+  int dly_taps;
+
+  /* result_path (8): occupancy as in 8.3; storage in ref_fifo */
+  int fifo_count;
+  int fifo_head;
+  int fifo_rd;
+  int drop_pending;
+
+  /* output flops */
+  int sw;
+  int dm_en;
+  int beta;
+  int sign;
+  int sm;
+  int slot_strobe;
+  int aso_valid;
+  uint64_t aso_data;
+  int readdatavalid;
+  uint32_t readdata;
+  int irq;
+} ref_state_t;
+
+/* Events of one edge that several units produce and the csr collects. */
+typedef struct {
+  int frame_start;
+  int status_set;
+  int drop;
+  int spare_set;
+  int push;
+  uint64_t push_record;
+} ref_events_t;
+
+static ref_state_t ref;
+static uint64_t ref_fifo[OXM_FIFO_DEPTH];
+static int ref_initialized = 0;
+
+/* ------------------------------------------------------------- reset ---- */
+
+static void ref_cfg_reset(ref_cfg_t *cfg) {
+  cfg->filter = 0;
+  cfg->frame_period = FRAME_PERIOD_RST;
+  cfg->ofs_mask = OXM_CH_MASK;
+  cfg->dly_mask = OXM_CH_MASK;
+  cfg->recal_mask = 0;
+  cfg->trim_limit = TRIM_LIMIT_RST;
+  cfg->dm_timeout = OXM_DM_TIMEOUT_MAX;
+  cfg->floor_code = FLOOR_CODE_RST;
+  cfg->sm_table = SM_TABLE_RST;
+}
+
+/* Section 10: every control flop to its reset value, outputs safe. The reset
+ * state of frame_sched is the WAIT of a virtual frame one edge before its
+ * t = 3, so the first edge out of reset (ENABLE resets to 1) is t = 3. */
+static void ref_reset(void) {
+  memset(&ref, 0, sizeof(ref));
+  memset(ref_fifo, 0, sizeof(ref_fifo));
+  ref_cfg_reset(&ref.shadow);
+  ref_cfg_reset(&ref.active);
+  ref.enable = 1;
+  ref.fs_state = FS_WAIT;
+  ref.virtual_frame = 1;
+  ref.frame_t = OXM_T_FRAME_START - 1;
+  ref.rst_edges = 0;
+  ref_initialized = 1;
+}
+
+static void ref_ensure_init(void) {
+  if (!ref_initialized) ref_reset();
+}
+
+/* Edges with rst_ni high: 1 and 2 are still in reset, 3 (saturated) means
+ * the engine has run at least one edge. */
+#define RST_SYNC_EDGES 2
+static int ref_in_reset(void) { return ref.rst_edges < RST_SYNC_EDGES; }
+static int ref_has_run(void) { return ref.rst_edges > RST_SYNC_EDGES; }
+
+/* ------------------------------------------------------- frame_sched ---- */
+
+static void fs_start_frame(int free_run) {
+  ref.fs_state = FS_STARTING;
+  ref.frame_t = OXM_SYNC_LAT;
+  ref.virtual_frame = 0;
+  ref.start_free_run = free_run;
+}
+
+/* WAIT (4.3): clearing ENABLE stops at once; a sync wins over the deadline. */
+static void fs_wait_edge(const ref_state_t *prev, int t_edge, int sync_rise) {
+  int period = prev->active.frame_period > OXM_FRAME_BUSY ? prev->active.frame_period : OXM_FRAME_BUSY;
+  int t_sample = t_edge - OXM_SYNC_LAT;
+  if (!prev->enable) {
+    ref.fs_state = FS_STOPPED;
+    ref.virtual_frame = 0;
+    ref.frame_t = -1;
+  } else if (sync_rise) {
+    fs_start_frame(0);
+  } else if (t_sample >= period) {
+    /* No sync sampled at t = FRAME_BUSY .. P-1: the edge t = P is the
+     * reference edge of a free-running frame; acted on at its t = 2. */
+    fs_start_frame(1);
+  } else {
+    ref.fs_state = FS_WAIT;
+    ref.frame_t = t_edge;
+  }
+}
+
+/* One edge of frame_sched. It acts at edge x on the synchronized sync, i.e. on
+ * the pin sampled at x - SYNC_LAT (4.1), so a frame accepted here has t = 2. */
+static void frame_sched_edge(const ref_state_t *prev, int sync_rise, ref_events_t *events) {
+  int t_edge = prev->frame_t + 1;
+  switch (prev->fs_state) {
+    case FS_STOPPED:
+      /* The edge that leaves STOPPED is t = 3 of the virtual frame; a sync
+       * acted on at that very edge is accepted (4.3). */
+      if (prev->enable && sync_rise) {
+        fs_start_frame(0);
+      } else if (prev->enable) {
+        ref.fs_state = FS_WAIT;
+        ref.virtual_frame = 1;
+        ref.frame_t = OXM_T_FRAME_START;
+      } else {
+        ref.frame_t = -1;
+      }
+      break;
+    case FS_STARTING:
+      /* spec reading: a frame accepted at t = 2 is committed; clearing ENABLE
+       * at that edge does not cancel it (the frame is BUSY from t = 0).
+       * Frame-start edge t = 3: frame number, FREE_RUN, SYNC_MISSING. A sync
+       * seen here was sampled at t = 1 of a free-running frame: early. */
+      if (sync_rise) events->status_set |= ST_SYNC_EARLY;
+      ref.fs_state = FS_BUSY;
+      ref.frame_t = t_edge;
+      ref.frame_num = (prev->frame_num + 1) & FRAME_NUM_MASK;
+      ref.free_run = prev->start_free_run;
+      if (prev->start_free_run) events->status_set |= ST_SYNC_MISSING;
+      events->frame_start = 1;
+      break;
+    case FS_BUSY:
+      if (t_edge < OXM_FRAME_BUSY + OXM_SYNC_LAT) {
+        /* Sampled at t - 2 < FRAME_BUSY: ignored and flagged, even with
+         * ENABLE low; timing untouched. */
+        if (sync_rise) events->status_set |= ST_SYNC_EARLY;
+        ref.frame_t = t_edge;
+      } else {
+        /* t = FRAME_BUSY + 2: the busy window ends (RUNNING falls) and the
+         * WAIT decisions are taken at this same edge. */
+        fs_wait_edge(prev, t_edge, sync_rise);
+      }
+      break;
+    default:
+      fs_wait_edge(prev, t_edge, sync_rise);
+      break;
+  }
+}
+
+/* ----------------------------------------------------- offset_search ---- */
+
+static int step_sign(int step) { return (step / OXM_DAC_BITS) % 2; }
+static int step_bit(int step) { return OXM_DAC_BITS - 1 - (step % OXM_DAC_BITS); }
+static int step_setting(int step) { return step / (2 * OXM_DAC_BITS); }
+static int sm_pattern(const ref_cfg_t *cfg, int setting) { return (cfg->sm_table >> (4 * setting)) & 7; }
+
+/* First step cycle at which the decision logic takes a synchronized sample:
+ * the pins at c0+13 / c0+11..13 / c0+9..13 reach it two edges later (4.2). */
+static int first_sample_cycle(int filter) {
+  int last = OXM_STEP_CYC - 1;
+  if (filter == 0) return last;
+  if (filter == 1) return last - 2;
+  return last - 4; /* 2, and the reserved 3 acts as 2 */
+}
+
+static void search_slot_start(void) {
+  ref.code = 0;
+  ref.found = 0;
+  ref.found_beta = 0;
+  ref.found_sign = 0;
+  ref.found_setting = 0;
+  ref.every_decision_one = 1;
+  ref.every_decision_zero = 1;
+  ref.every_result_zero = 1;
+  ref.last_code = 0;
+  ref.sample_ones = 0;
+  ref.sample_count = 0;
+  ref.beta = 0;
+  ref.sign = 0;
+  ref.sm = 0;
+}
+
+/* Decision of step j applied (5.1): keep the trial bit iff d != S. After bit
+ * 0 the search ends; the first found search ends the slot's searching. */
+static void search_apply_decision(int step) {
+  int sign = step_sign(step);
+  int bit = step_bit(step);
+  /* Majority of 1, 3 or 5 samples (5.2). */
+  int decision = 2 * ref.sample_ones > ref.sample_count;
+  ref.every_decision_one &= decision;
+  ref.every_decision_zero &= !decision;
+  if (decision != sign) ref.code |= 1 << bit;
+  ref.sample_ones = 0;
+  ref.sample_count = 0;
+  if (bit != 0) return;
+  if (ref.code > 0 && ref.code < OXM_DAC_FULL) {
+    ref.found = 1;
+    ref.found_beta = ref.code;
+    ref.found_sign = sign;
+    ref.found_setting = step_setting(step);
+    /* The remaining steps idle: beta holds the found code, S and SM already
+     * hold its sign and pattern. */
+    ref.beta = ref.code;
+  } else {
+    if (ref.code != 0) ref.every_result_zero = 0;
+    ref.last_code = ref.code;
+    ref.code = 0;
+  }
+}
+
+static void search_drive_trial(const ref_cfg_t *cfg, int step) {
+  ref.beta = ref.code | (1 << step_bit(step));
+  ref.sign = step_sign(step);
+  ref.sm = sm_pattern(cfg, step_setting(step));
+}
+
+/* Outcome table of 5.3, decided at the disconnect; first matching rank wins. */
+static void search_outcome(const ref_cfg_t *cfg) {
+  if (ref.found) {
+    ref.ofs_status = (ref.found_setting == 0 && ref.found_beta < cfg->floor_code) ? OXM_OFS_BELOW_FLOOR
+                                                                                   : OXM_OFS_OK;
+    ref.ofs_beta = ref.found_beta;
+    ref.ofs_sign = ref.found_sign;
+    ref.ofs_setting = ref.found_setting;
+    return;
+  }
+  if (ref.every_result_zero) {
+    ref.ofs_status = OXM_OFS_BELOW_FLOOR;
+    ref.ofs_beta = 0;
+    ref.ofs_sign = 0;
+    ref.ofs_setting = 0;
+    return;
+  }
+  if (ref.every_decision_one) {
+    ref.ofs_status = OXM_OFS_STUCK_HIGH;
+  } else if (ref.every_decision_zero) {
+    ref.ofs_status = OXM_OFS_STUCK_LOW;
+  } else {
+    ref.ofs_status = OXM_OFS_NO_SOLUTION;
+  }
+  /* "Of the last search": setting SM_SETTINGS-1 with S = 1. */
+  ref.ofs_beta = ref.last_code;
+  ref.ofs_sign = 1;
+  ref.ofs_setting = OXM_SM_SETTINGS - 1;
+}
+
+/* One edge of the offset search in an enabled slot at slot cycle c (4.2). */
+static void search_edge(const ref_cfg_t *cfg, int slot_c, int comp_seen) {
+  int step;
+  int step_c;
+  if (slot_c == 0) {
+    search_slot_start();
+    return;
+  }
+  if (slot_c < OXM_CONNECT_CYC || slot_c > OXM_C_DISCONNECT) return;
+  step = (slot_c - OXM_CONNECT_CYC) / OXM_STEP_CYC;
+  step_c = (slot_c - OXM_CONNECT_CYC) % OXM_STEP_CYC;
+  if (step_c == 0) {
+    if (step > 0 && !ref.found) search_apply_decision(step - 1);
+    if (step == OXM_STEPS) {
+      /* Disconnect: beta, S and SM return to 0. */
+      ref.beta = 0;
+      ref.sign = 0;
+      ref.sm = 0;
+      search_outcome(cfg);
+      return;
+    }
+    if (!ref.found) search_drive_trial(cfg, step);
+  }
+  if (!ref.found && step_c >= first_sample_cycle(cfg->filter)) {
+    ref.sample_ones += comp_seen;
+    ref.sample_count++;
+  }
+}
+
+static int ofs_is_error(int status) {
+  return status == OXM_OFS_NO_SOLUTION || status == OXM_OFS_STUCK_HIGH || status == OXM_OFS_STUCK_LOW;
+}
+
+/* ----------------------------------------------------- delay_readout ---- */
+
+static int popcount_taps(int code) {
+  int tap;
+  int ones = 0;
+  for (tap = 0; tap < OXM_TDC_TAPS; tap++) ones += (code >> tap) & 1;
+  return ones;
+}
+
+/* Thermometer decode (6.3). */
+static void delay_decode(int code) {
+  code &= OXM_TDC_FULL;
+  if (code == OXM_TDC_FULL) {
+    ref.dly_status = OXM_DLY_OVERRANGE;
+    ref.dly_taps = OXM_TDC_TAPS;
+  } else if ((code & (code + 1)) == 0) {
+    ref.dly_status = OXM_DLY_OK;
+    ref.dly_taps = popcount_taps(code);
+  } else {
+    ref.dly_status = OXM_DLY_BUBBLE;
+    ref.dly_taps = popcount_taps(code);
+  }
+}
+
+/* One edge of the delay readout in an enabled slot (6.2). finish_seen is the
+ * channel's synchronized finish (pin two edges earlier), code_pin the
+ * channel's dm_code_i sampled at this edge. */
+static void delay_edge(const ref_cfg_t *cfg, int slot_c, int finish_seen, int code_pin) {
+  int timeout = cfg->dm_timeout < OXM_DM_TIMEOUT_MAX ? cfg->dm_timeout : OXM_DM_TIMEOUT_MAX;
+  if (slot_c == 0) {
+    ref.dly_phase = DLY_WATCH;
+    ref.dly_capture_c = -1;
+    /* No finish by the timeout unless something below replaces it. */
+    ref.dly_status = OXM_DLY_INCOMPLETE;
+    ref.dly_taps = 0;
+    return;
+  }
+  if (ref.dly_phase == DLY_CAPTURE && slot_c == ref.dly_capture_c) {
+    delay_decode(code_pin);
+    ref.dly_phase = DLY_DONE;
+    return;
+  }
+  if (ref.dly_phase != DLY_WATCH) return;
+  /* spec reading: the early check is made at c = 2 whatever DM_TIMEOUT; with
+   * T < 3 the capture window 3..T is empty and the outcome is INCOMPLETE. */
+  if (slot_c == OXM_SYNC_LAT) {
+    /* Early check: the pin was already high at the edge the enable rose. */
+    if (finish_seen) {
+      ref.dly_status = OXM_DLY_EARLY_FINISH;
+      ref.dly_taps = 0;
+      ref.dly_phase = DLY_DONE;
+    }
+  } else if (slot_c > OXM_SYNC_LAT && slot_c <= timeout && finish_seen) {
+    ref.dly_phase = DLY_CAPTURE;
+    ref.dly_capture_c = slot_c + 1;
+  }
+}
+
+static int dly_is_error(int status) {
+  return status == OXM_DLY_BUBBLE || status == OXM_DLY_INCOMPLETE || status == OXM_DLY_EARLY_FINISH;
+}
+
+/* --------------------------------------------------------- trim_bank ---- */
+
+/* Section 7, at C_PUSH_OFS of slot k with the offset measurement enabled. */
+static void trim_update(const ref_cfg_t *cfg, int channel, ref_events_t *events) {
+  int magnitude;
+  if (!((cfg->recal_mask >> channel) & 1)) return;
+  /* spec reading: every BELOW_FLOOR outcome updates the trim, including the
+   * rank-3 one (offset under one LSB), which gives trim {0, 0}. */
+  if (ref.ofs_status != OXM_OFS_OK && ref.ofs_status != OXM_OFS_BELOW_FLOOR) return;
+  /* A result of a coarser setting lies beyond the trim's setting-0 range. */
+  magnitude = ref.ofs_setting == 0 ? ref.ofs_beta : OXM_DAC_FULL;
+  ref.trim[channel] = (ref.ofs_sign ? TRIM_SIGN_BIT : 0) | magnitude;
+  if (magnitude >= cfg->trim_limit) events->spare_set |= 1 << channel;
+}
+
+/* ------------------------------------------------------- result_path ---- */
+
+static uint64_t offset_record(int channel) {
+  uint64_t record = 0;
+  record |= (uint64_t)(ref.frame_num & FRAME_NUM_MASK) << 48;
+  record |= (uint64_t)channel << 44;
+  record |= (uint64_t)ref.ofs_status << 40;
+  record |= (uint64_t)ref.free_run << 38;
+  record |= (uint64_t)ref.ofs_setting << 36;
+  record |= (uint64_t)ref.ofs_sign << 35;
+  record |= (uint64_t)ref.ofs_beta << 20;
+  return record;
+}
+
+static uint64_t delay_record(int channel) {
+  uint64_t record = 0;
+  record |= (uint64_t)(ref.frame_num & FRAME_NUM_MASK) << 48;
+  record |= (uint64_t)channel << 44;
+  record |= (uint64_t)1 << 43;
+  record |= (uint64_t)ref.dly_status << 40;
+  record |= (uint64_t)ref.free_run << 38;
+  record |= (uint64_t)ref.dly_taps << 16;
+  return record;
+}
+
+/* The FIFO's occupancy model, exactly the pseudo-code of 8.3, with the drop
+ * rule of 8.2 (a pop at the same edge does not make room). */
+static void result_fifo_edge(ref_events_t *events, int aso_ready) {
+  int pop = ref.fifo_head && aso_ready;
+  int drop = events->push && ref.fifo_count == OXM_FIFO_DEPTH;
+  int stored = events->push && !drop;
+  int waiting = ref.fifo_count - ref.fifo_head;
+  int head_held = ref.fifo_head && !pop;
+  if (pop) {
+    ref.fifo_rd = (ref.fifo_rd + 1) % OXM_FIFO_DEPTH;
+    ref.fifo_count--;
+  }
+  ref.fifo_head = head_held || waiting > 0;
+  if (ref.fifo_head && !head_held) ref.aso_data = ref_fifo[ref.fifo_rd];
+  if (stored) {
+    uint64_t record = events->push_record;
+    if (ref.drop_pending) record |= (uint64_t)1 << 39;
+    ref.drop_pending = 0;
+    ref_fifo[(ref.fifo_rd + ref.fifo_count) % OXM_FIFO_DEPTH] = record;
+    ref.fifo_count++;
+  }
+  if (drop) {
+    ref.drop_pending = 1;
+    events->drop = 1;
+    events->status_set |= ST_DROP;
+  }
+  ref.aso_valid = ref.fifo_head;
+}
+
+/* ------------------------------------------------------ slot schedule ---- */
+
+/* Everything that happens at an edge of a slot (4.2), on the active bank. */
+static void slot_edge(const ref_state_t *prev, int comp_seen, int finish_seen_mask, long long code_lo,
+                      long long code_hi, ref_events_t *events) {
+  const ref_cfg_t *cfg = &prev->active;
+  int slot_t = ref.frame_t - OXM_SYNC_OFS;
+  int channel = slot_t / OXM_SLOT_CYC;
+  int slot_c = slot_t % OXM_SLOT_CYC;
+  int ofs_enabled = (cfg->ofs_mask >> channel) & 1;
+  int dly_enabled = (cfg->dly_mask >> channel) & 1;
+  unsigned long long code_word = (unsigned long long)(channel < 8 ? code_lo : code_hi);
+  int code_pin = (int)((code_word >> (8 * (channel % 8))) & OXM_TDC_FULL);
+
+  /* afe_switch: connect and disconnect */
+  if (slot_c == 0) {
+    ref.slot_strobe = 1;
+    ref.sw = ofs_enabled << channel;
+    ref.dm_en = dly_enabled << channel;
+  } else if (slot_c == OXM_C_DISCONNECT) {
+    ref.sw = 0;
+    ref.dm_en = 0;
+  }
+  /* spec reading: a slot whose offset measurement is disabled is idle, so
+   * beta, S and SM stay 0 in it. */
+  if (ofs_enabled) search_edge(cfg, slot_c, comp_seen);
+  if (dly_enabled) delay_edge(cfg, slot_c, (finish_seen_mask >> channel) & 1, code_pin);
+
+  if (slot_c == OXM_C_PUSH_OFS && ofs_enabled) {
+    trim_update(cfg, channel, events);
+    events->push = 1;
+    events->push_record = offset_record(channel);
+    if (ofs_is_error(ref.ofs_status)) events->status_set |= ST_ERROR;
+  }
+  if (slot_c == OXM_C_PUSH_DLY && dly_enabled) {
+    events->push = 1;
+    events->push_record = delay_record(channel);
+    if (dly_is_error(ref.dly_status)) events->status_set |= ST_ERROR;
+  }
+}
+
+/* --------------------------------------------------------------- csr ---- */
+
+static uint32_t lane_mask(int byteenable) {
+  uint32_t mask = 0;
+  int lane;
+  for (lane = 0; lane < 4; lane++) {
+    if ((byteenable >> lane) & 1) mask |= 0xFFu << (8 * lane);
+  }
+  return mask;
+}
+
+static int merge_field(int old_value, uint32_t writedata, uint32_t lanes, uint32_t field) {
+  uint32_t written = lanes & field;
+  return (int)(((uint32_t)old_value & ~written) | (writedata & written));
+}
+
+static uint32_t read_register(const ref_state_t *prev, int address) {
+  uint32_t value = 0;
+  if (address >= A_TRIM0 && address < A_TRIM0 + OXM_NUM_CH) {
+    int channel = address - A_TRIM0;
+    value = (uint32_t)prev->trim[channel] & TRIM_MASK;
+    value |= (uint32_t)((prev->preload_pending >> channel) & 1) << PRELOAD_PENDING_BIT;
+    return value;
+  }
+  switch (address) {
+    case A_ID:
+      value = ID_VALUE;
+      break;
+    case A_PARAM0:
+      value = (uint32_t)OXM_NUM_CH | ((uint32_t)OXM_DAC_BITS << 8) | ((uint32_t)OXM_SETTLE_CYC << 16) |
+              ((uint32_t)OXM_SM_SETTINGS << 24);
+      break;
+    case A_PARAM1:
+      value = (uint32_t)OXM_TDC_TAPS | ((uint32_t)OXM_FIFO_DEPTH << 8) | ((uint32_t)OXM_SYNC_OFS << 16);
+      break;
+    case A_PARAM2:
+      value = (uint32_t)OXM_SLOT_CYC | (((uint32_t)OXM_FRAME_CYC & 0xFFFFu) << 16);
+      break;
+    case A_CTRL:
+      value = (uint32_t)prev->enable | ((uint32_t)prev->hold << 1) | ((uint32_t)prev->shadow.filter << 4);
+      break;
+    case A_FRAME_PERIOD:
+      value = (uint32_t)prev->shadow.frame_period;
+      break;
+    case A_CH_EN:
+      value = (uint32_t)prev->shadow.ofs_mask | ((uint32_t)prev->shadow.dly_mask << 16);
+      break;
+    case A_RECAL_EN:
+      value = (uint32_t)prev->shadow.recal_mask;
+      break;
+    case A_TRIM_LIMIT:
+      value = (uint32_t)prev->shadow.trim_limit;
+      break;
+    case A_DM_TIMEOUT:
+      value = (uint32_t)prev->shadow.dm_timeout;
+      break;
+    case A_FLOOR_CODE:
+      value = (uint32_t)prev->shadow.floor_code;
+      break;
+    case A_SM_TABLE:
+      value = (uint32_t)prev->shadow.sm_table;
+      break;
+    case A_STATUS:
+      value = (uint32_t)prev->status;
+      break;
+    case A_IRQ_EN:
+      value = (uint32_t)prev->irq_en;
+      break;
+    case A_LIVE:
+      value = (uint32_t)(prev->fs_state == FS_BUSY) | ((uint32_t)prev->free_run << 1) |
+              ((uint32_t)(prev->fs_state == FS_STOPPED) << 2);
+      break;
+    case A_FRAME_NUM:
+      value = (uint32_t)prev->frame_num;
+      break;
+    case A_DROP_CNT:
+      value = (uint32_t)prev->drop_cnt;
+      break;
+    case A_SPARE:
+      value = (uint32_t)prev->spare;
+      break;
+    default:
+      value = 0; /* unmapped */
+      break;
+  }
+  return value;
+}
+
+/* Writes to the shadow bank and the RW registers (9.3). Sticky and counting
+ * registers are handled with their events in csr_edge. */
+static void write_register(const ref_state_t *prev, int address, uint32_t writedata, uint32_t lanes) {
+  if (address >= A_TRIM0 && address < A_TRIM0 + OXM_NUM_CH) {
+    int channel = address - A_TRIM0;
+    /* A preload needs lane 0 or 1; it acts at the next shadow transfer. */
+    if (lanes & 0xFFFFu) {
+      ref.preload[channel] = merge_field(prev->preload[channel], writedata, lanes, TRIM_MASK);
+      ref.preload_pending |= 1 << channel;
+    }
+    return;
+  }
+  switch (address) {
+    case A_CTRL:
+      ref.enable = merge_field(prev->enable, writedata, lanes, 0x1);
+      ref.hold = merge_field(prev->hold, writedata >> 1, lanes >> 1, 0x1);
+      ref.shadow.filter = merge_field(prev->shadow.filter, writedata >> 4, lanes >> 4, 0x3);
+      break;
+    case A_FRAME_PERIOD:
+      /* spec reading: stored as written; the clamp acts where it is used. */
+      ref.shadow.frame_period = merge_field(prev->shadow.frame_period, writedata, lanes, FRAME_PERIOD_MASK);
+      break;
+    case A_CH_EN:
+      ref.shadow.ofs_mask = merge_field(prev->shadow.ofs_mask, writedata, lanes, OXM_CH_MASK);
+      ref.shadow.dly_mask = merge_field(prev->shadow.dly_mask, writedata >> 16, lanes >> 16, OXM_CH_MASK);
+      break;
+    case A_RECAL_EN:
+      ref.shadow.recal_mask = merge_field(prev->shadow.recal_mask, writedata, lanes, OXM_CH_MASK);
+      break;
+    case A_TRIM_LIMIT:
+      ref.shadow.trim_limit = merge_field(prev->shadow.trim_limit, writedata, lanes, OXM_DAC_FULL);
+      break;
+    case A_DM_TIMEOUT:
+      /* spec reading: stored as written; T = min(DM_TIMEOUT, 1310) at use. */
+      ref.shadow.dm_timeout = merge_field(prev->shadow.dm_timeout, writedata, lanes, TIMEOUT_MASK);
+      break;
+    case A_FLOOR_CODE:
+      ref.shadow.floor_code = merge_field(prev->shadow.floor_code, writedata, lanes, OXM_DAC_FULL);
+      break;
+    case A_SM_TABLE:
+      ref.shadow.sm_table = merge_field(prev->shadow.sm_table, writedata, lanes, SM_TABLE_MASK);
+      break;
+    case A_IRQ_EN:
+      ref.irq_en = merge_field(prev->irq_en, writedata, lanes, ST_MASK);
+      break;
+    default:
+      break; /* read-only, W1C/WC (below) or unmapped */
+  }
+}
+
+/* One edge of the csr (9): read, write, shadow transfer, sticky status,
+ * counters, spare requests and the interrupt, all from the values held
+ * before the edge and the events of this edge. */
+static void csr_edge(const ref_state_t *prev, int address, int read, int write, uint32_t writedata,
+                     int byteenable, const ref_events_t *events) {
+  uint32_t lanes = lane_mask(byteenable);
+  int status_clear = 0;
+  int spare_clear = 0;
+  int drop_cnt_clear = 0;
+  int channel;
+  address &= ADDR_MASK;
+
+  /* Shadow transfer (9.2): at the frame-start edge and at every edge while
+   * STOPPED, unless HOLD; it copies the shadow bank held before the edge, so
+   * a write at this edge waits for the next transfer. */
+  if (!prev->hold && (events->frame_start || prev->fs_state == FS_STOPPED)) {
+    ref.active = prev->shadow;
+    for (channel = 0; channel < OXM_NUM_CH; channel++) {
+      if ((prev->preload_pending >> channel) & 1) ref.trim[channel] = prev->preload[channel];
+    }
+    ref.preload_pending = 0;
+  }
+
+  if (write) {
+    write_register(prev, address, writedata, lanes);
+    if (address == A_STATUS) status_clear = (int)(writedata & lanes & ST_MASK);
+    if (address == A_SPARE) spare_clear = (int)(writedata & lanes & OXM_CH_MASK);
+    /* spec reading: "any write clears" DROP_CNT, whatever the byteenable. */
+    if (address == A_DROP_CNT) drop_cnt_clear = 1;
+  }
+
+  /* Spare requests (7): a set and a clear at the same edge leave it set. */
+  ref.spare = (prev->spare & ~spare_clear) | events->spare_set;
+
+  /* Sticky status: an event and a W1C clear of the same bit leave it set.
+   * spec reading: STATUS.SPARE is set only by a request that rises (low
+   * before the edge), not by a trim update while the request is high. */
+  ref.status = (prev->status & ~status_clear) | events->status_set |
+               ((events->spare_set & ~prev->spare) ? ST_SPARE : 0);
+
+  /* DROP_CNT: an event and a clear at the same edge give 1. */
+  ref.drop_cnt = drop_cnt_clear ? 0 : prev->drop_cnt;
+  if (events->drop && ref.drop_cnt < DROP_CNT_MAX) ref.drop_cnt++;
+
+  /* irq_o from STATUS & IRQ_EN as held before the edge. */
+  ref.irq = (prev->status & prev->irq_en) != 0;
+
+  /* Read latency 1: the values held just before the read edge.
+   * spec reading: a read together with a write (a protocol error) does both. */
+  if (read) {
+    ref.readdatavalid = 1;
+    ref.readdata = read_register(prev, address);
+  } else {
+    ref.readdatavalid = 0;
+    ref.readdata = 0;
+  }
+}
+
+/* ------------------------------------------------------------ one edge ---- */
+
+void oxm_ref_edge(int rst_n, int sync, int avs_address, int avs_read, int avs_write, unsigned int avs_writedata,
+                  int avs_byteenable, int aso_ready, int comp, int dm_finish, long long dm_code_lo,
+                  long long dm_code_hi) {
+  ref_state_t prev;
+  ref_events_t events;
+  int sync_rise;
+
+  ref_ensure_init();
+  if (!rst_n) {
+    ref_reset();
+    return;
+  }
+  /* oxbow_rst_sync: the internal reset is still asserted at the first two
+   * edges that sample rst_ni high; the third is the first that changes
+   * state (10). spec reading: the sync, comparator and finish synchronizers
+   * are held in reset with the rest, so they capture pins from edge 3 on. */
+  if (ref_in_reset()) {
+    ref.rst_edges++;
+    return;
+  }
+
+  ref.rst_edges = RST_SYNC_EDGES + 1;
+  prev = ref;
+  memset(&events, 0, sizeof(events));
+  ref.slot_strobe = 0;
+
+  /* Logic at edge x sees the pins of edge x - 2 (4.1, 4.2, 6.2). */
+  sync_rise = prev.sync_ff2 && !prev.sync_ff3;
+
+  frame_sched_edge(&prev, sync_rise, &events);
+  if (ref.fs_state == FS_BUSY && ref.frame_t >= OXM_SYNC_OFS && ref.frame_t < OXM_FRAME_BUSY) {
+    slot_edge(&prev, prev.comp_ff2, prev.finish_ff2, dm_code_lo, dm_code_hi, &events);
+  }
+  result_fifo_edge(&events, aso_ready);
+  csr_edge(&prev, avs_address, avs_read, avs_write, (uint32_t)avs_writedata, avs_byteenable, &events);
+
+  ref.sync_ff3 = prev.sync_ff2;
+  ref.sync_ff2 = prev.sync_ff1;
+  ref.sync_ff1 = sync & 1;
+  ref.comp_ff2 = prev.comp_ff1;
+  ref.comp_ff1 = comp & 1;
+  ref.finish_ff2 = prev.finish_ff1;
+  ref.finish_ff1 = dm_finish & OXM_CH_MASK;
+}
+
+/* ------------------------------------------------------------ getters ---- */
+
+int oxm_ref_sw(void) {
+  ref_ensure_init();
+  return ref.sw;
+}
+int oxm_ref_dm_en(void) {
+  ref_ensure_init();
+  return ref.dm_en;
+}
+int oxm_ref_beta(void) {
+  ref_ensure_init();
+  return ref.beta;
+}
+int oxm_ref_sign(void) {
+  ref_ensure_init();
+  return ref.sign;
+}
+int oxm_ref_sm(void) {
+  ref_ensure_init();
+  return ref.sm;
+}
+int oxm_ref_slot_strobe(void) {
+  ref_ensure_init();
+  return ref.slot_strobe;
+}
+int oxm_ref_aso_valid(void) {
+  ref_ensure_init();
+  return ref.aso_valid;
+}
+/* spec reading: aso_data_o while aso_valid_o is low is not specified; the
+ * model holds the last record presented (0 after reset). Compare it only
+ * while valid. */
+long long oxm_ref_aso_data(void) {
+  ref_ensure_init();
+  return (long long)ref.aso_data;
+}
+int oxm_ref_readdatavalid(void) {
+  ref_ensure_init();
+  return ref.readdatavalid;
+}
+unsigned int oxm_ref_readdata(void) {
+  ref_ensure_init();
+  return ref.readdata;
+}
+int oxm_ref_trim(int ch) {
+  ref_ensure_init();
+  return (ch >= 0 && ch < OXM_NUM_CH) ? ref.trim[ch] : 0;
+}
+int oxm_ref_spare(void) {
+  ref_ensure_init();
+  return ref.spare;
+}
+int oxm_ref_irq(void) {
+  ref_ensure_init();
+  return ref.irq;
+}
+int oxm_ref_frame_num(void) {
+  ref_ensure_init();
+  return ref.frame_num;
+}
+int oxm_ref_drop_cnt(void) {
+  ref_ensure_init();
+  return ref.drop_cnt;
+}
+int oxm_ref_fifo_count(void) {
+  ref_ensure_init();
+  return ref.fifo_count;
+}
+/* Frame time of the last edge. spec reading: in the WAIT after reset or
+ * STOPPED it is the virtual frame's time (4.3), from which the free-run
+ * deadline counts; -1 in reset and while STOPPED. */
+int oxm_ref_frame_t(void) {
+  ref_ensure_init();
+  if (!ref_has_run() || ref.fs_state == FS_STOPPED) return -1;
+  return ref.frame_t;
+}
