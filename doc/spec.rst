@@ -285,8 +285,12 @@ WAIT      enabled and idle: waiting for a sync or the free-run deadline.
 Leaving reset, and leaving STOPPED, ``frame_sched`` starts a virtual frame
 with no slots and no busy window: the first edge at which its registers are
 out of reset and it samples ENABLE = 1 is t = 3 of that virtual frame. Syncs
-are accepted from then on, and if none comes the first free-running frame has
-its reference edge at t = P of the virtual frame.
+that frame_sched acts on from that edge on are accepted (including one sampled
+while STOPPED and acted on at that very edge), and if none comes the first
+free-running frame has its reference edge at t = P of the virtual frame. A
+free-running frame, like a sync frame, needs ENABLE = 1 at the edge at which
+frame_sched acts on it (t = 2); a frame is committed there, so clearing ENABLE
+later does not cancel it. FREE_RUN keeps its value through STOPPED.
 
 Clearing ENABLE acts at once in WAIT (the state goes to STOPPED). In BUSY the
 frame in progress completes, and the state goes to STOPPED when the busy
@@ -700,8 +704,8 @@ frame_sched      timebase fields in range (slot_idx < NUM_CH, slot_cyc <
                  most one of BUSY/WAIT/STOPPED; outputs known
 afe_switch       sw_o and dm_en_o one-hot or zero; sw_o rises only at a
                  connect edge and falls only at a disconnect edge
-offset_search    β, S, SM zero outside the search phase; trial bits only below
-                 the current bit; outputs known
+offset_search    β, S, SM zero outside the search phase; no bit below the bit under trial is set in
+                 the trial code; outputs known
 delay_readout    capture at most once per slot; result status is a legal code
 trim_bank        spare request never falls without a clear or reset
 result_path      FIFO count <= FIFO_DEPTH, never pops when empty; valid and
