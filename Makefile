@@ -25,8 +25,11 @@ lint-verilator:
 lint-slang:
 	$(SLANG) -Irtl --top oxbow_monitor -f $(RTL_F)
 
+# --verify takes one file per call; every file is checked, then any miss fails.
 lint-format:
-	$(VERIBLE_FORMAT) --verify $(FORMAT_FILES)
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
+	done; [ $$bad -eq 0 ] && echo "lint-format: $(words $(FORMAT_FILES)) files formatted"
 
 format:
 	$(VERIBLE_FORMAT) --inplace $(FORMAT_FILES)
@@ -46,3 +49,12 @@ run-test:
 
 clean:
 	rm -rf $(BUILD)
+
+# Stock OpenROAD flow on IHP SG13G2 (outside the per-landing CI). Results in build/flow.
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+            WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(shell nproc)
+.PHONY: synth pnr
+synth:
+	$(MAKE) $(FLOW_ARGS) synth
+pnr:
+	$(MAKE) $(FLOW_ARGS)

@@ -1,0 +1,18 @@
+# OpenROAD flow settings for oxbow_monitor on IHP SG13G2 (stock flow in $FLOW_HOME).
+export DESIGN_NAME     = oxbow_monitor
+export DESIGN_NICKNAME = oxbow_monitor
+export PLATFORM        = ihp-sg13g2
+
+export FLOW_DIR_ROOT   := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))..
+export VERILOG_FILES   = $(addprefix $(FLOW_DIR_ROOT)/,$(shell cat $(FLOW_DIR_ROOT)/rtl/oxbow.f))
+export VERILOG_INCLUDE_DIRS = $(FLOW_DIR_ROOT)/rtl
+export VERILOG_DEFINES = -DSYNTHESIS
+export SDC_FILE        = $(FLOW_DIR_ROOT)/flow/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS      = -noabc
+export CORNERS         = slow fast
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY    = 0.60
+export CORE_MARGIN      = 20
