@@ -1,7 +1,5 @@
 // oxbow_delay_readout: per-channel finish synchronizers, slot-channel select,
 // timeout, thermometer-code capture and decode.
-`include "oxbow_assert.svh"
-
 module oxbow_delay_readout
   import oxbow_pkg::*;
 (
@@ -13,6 +11,8 @@ module oxbow_delay_readout
     input  logic        [NUM_CH-1:0][TDC_TAPS-1:0] dm_code_i,    // stable while finish high
     output dly_result_t                            result_o
 );
+
+  `include "oxbow_assert.svh"
 
   // First slot cycle at which a finish seen high is a measurement, not an
   // early finish (the early check covers the edge at which the enable rose).

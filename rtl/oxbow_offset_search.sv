@@ -60,34 +60,50 @@ module oxbow_offset_search
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic [DAC_BITS-1:0] beta_d, beta_q;  // DAC drive: trial code or found code
-  logic sign_d, sign_q;  // S of the step under trial (or of the found search)
-  logic [2:0] sm_d, sm_q;  // SM pattern of the step's setting
-  logic active_d, active_q;  // slot's channel has its offset measurement enabled
-  logic pending_d, pending_q;  // a trial is driven and its decision is due
-  logic [DAC_BITS-1:0] trial_bit_d, trial_bit_q;  // one-hot bit under trial
-  logic [SET_W-1:0] trial_set_d, trial_set_q;  // setting of the step under trial
-  logic [SAMPLE_CNT_W-1:0] ones_d, ones_q;  // comparator ones in the step's window
-  logic found_d, found_q;  // a search of the slot found a solution
-  logic any_one_d, any_one_q;  // some decision of the slot was 1
-  logic any_zero_d, any_zero_q;  // some decision of the slot was 0
-  logic all_zero_d, all_zero_q;  // every finished search ended at code 0
-  logic [DAC_BITS-1:0] end_code_d, end_code_q;  // result of the latest finished search
-  logic end_sign_d, end_sign_q;
-  logic [SET_W-1:0] end_set_d, end_set_q;
-  logic classify_q;  // the edge after the disconnect: outcome is final
-  ofs_result_t result_d, result_q;
+  logic        [    DAC_BITS-1:0] beta_d;  // DAC drive: trial code or found code
+  logic        [    DAC_BITS-1:0] beta_q;
+  logic                           sign_d;  // S of the step under trial (or of the found search)
+  logic                           sign_q;
+  logic        [             2:0] sm_d;  // SM pattern of the step's setting
+  logic        [             2:0] sm_q;
+  logic                           active_d;  // slot's channel has its offset measurement enabled
+  logic                           active_q;
+  logic                           pending_d;  // a trial is driven and its decision is due
+  logic                           pending_q;
+  logic        [    DAC_BITS-1:0] trial_bit_d;  // one-hot bit under trial
+  logic        [    DAC_BITS-1:0] trial_bit_q;
+  logic        [       SET_W-1:0] trial_set_d;  // setting of the step under trial
+  logic        [       SET_W-1:0] trial_set_q;
+  logic        [SAMPLE_CNT_W-1:0] ones_d;  // comparator ones in the step's window
+  logic        [SAMPLE_CNT_W-1:0] ones_q;
+  logic                           found_d;  // a search of the slot found a solution
+  logic                           found_q;
+  logic                           any_one_d;  // some decision of the slot was 1
+  logic                           any_one_q;
+  logic                           any_zero_d;  // some decision of the slot was 0
+  logic                           any_zero_q;
+  logic                           all_zero_d;  // every finished search ended at code 0
+  logic                           all_zero_q;
+  logic        [    DAC_BITS-1:0] end_code_d;  // result of the latest finished search
+  logic        [    DAC_BITS-1:0] end_code_q;
+  logic                           end_sign_d;
+  logic                           end_sign_q;
+  logic        [       SET_W-1:0] end_set_d;
+  logic        [       SET_W-1:0] end_set_q;
+  logic                           classify_q;  // the edge after the disconnect: outcome is final
+  ofs_result_t                    result_d;
+  ofs_result_t                    result_q;
 
   // ---------------------------------------------------------------------------
   // Step decode from the timebase: step j searches setting j / (2 DAC_BITS),
   // sign (j / DAC_BITS) mod 2, bit DAC_BITS - 1 - (j mod DAC_BITS)
   // ---------------------------------------------------------------------------
-  logic                  in_search;
-  logic [STEP_IDX_W-1:0] step_in_setting;
-  logic [STEP_IDX_W-1:0] step_in_search;
-  logic [     SET_W-1:0] step_set;
-  logic                  step_sign;
-  logic [  DAC_BITS-1:0] step_bit;
+  logic                           in_search;
+  logic        [  STEP_IDX_W-1:0] step_in_setting;
+  logic        [  STEP_IDX_W-1:0] step_in_search;
+  logic        [       SET_W-1:0] step_set;
+  logic                           step_sign;
+  logic        [    DAC_BITS-1:0] step_bit;
 
   assign in_search       = tb_i.in_slot && (tb_i.phase == PH_SEARCH);
   assign step_in_setting = tb_i.step_idx % SETTING_STEPS;

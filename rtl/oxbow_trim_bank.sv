@@ -1,6 +1,4 @@
 // oxbow_trim_bank: per-channel recalibration trims and spare requests.
-`include "oxbow_assert.svh"
-
 module oxbow_trim_bank
   import oxbow_pkg::*;
 (
@@ -16,6 +14,8 @@ module oxbow_trim_bank
     output logic        [NUM_CH-1:0]             spare_req_o,
     output logic                                 spare_event_o  // a request rose
 );
+
+  `include "oxbow_assert.svh"
 
   // A trim found in a coarser setting is beyond the setting-0 range of the
   // trim, so it saturates at the full code.
