@@ -100,4 +100,50 @@ module oxbow_afe_switch
   `OXB_ASSERT_KNOWN(a_dm_en_known, dm_en_o, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_strobe_known, slot_strobe_o, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // Checker-only history: the channel that a connect must close, the switch
+  // state before the last edge, and the edges before the current one,
+  // counted back from the last, after which every switch was open. Reset
+  // opens every switch, so it counts as open for ever.
+  localparam int unsigned OPEN_W = SLOT_CYC_W + 1;
+  localparam logic [OPEN_W-1:0] OPEN_MAX = '1;
+  localparam logic [OPEN_W-1:0] OPEN_GAP = OPEN_W'(SLOT_CYC - C_DISCONNECT);
+  logic [NUM_CH-1:0] chk_slot_onehot;
+  logic [NUM_CH-1:0] chk_sw_close;
+  logic [NUM_CH-1:0] chk_dm_en_rise;
+  logic [NUM_CH-1:0] sw_prev_q;
+  logic [OPEN_W-1:0] open_age_q;
+
+  assign chk_slot_onehot = NUM_CH'(1) << tb_i.slot_idx;
+  assign chk_sw_close = chk_slot_onehot & cfg_i.ofs_mask;
+  assign chk_dm_en_rise = chk_slot_onehot & cfg_i.dly_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_prev_q  <= '0;
+      open_age_q <= OPEN_MAX;
+    end else begin
+      sw_prev_q <= sw_q;
+      if (sw_q != '0) begin
+        open_age_q <= '0;
+      end else if (open_age_q != OPEN_MAX) begin
+        open_age_q <= open_age_q + OPEN_W'(1);
+      end
+    end
+  end
+
+  // The slot's own channel closes at its connect, if enabled, and every
+  // switch is open after the disconnect
+  `OXB_ASSERT_NEXT(a_sw_close_slot_channel, tb_i.connect, sw_o == $past(chk_sw_close), clk_i,
+                   rst_ni)
+  `OXB_ASSERT_NEXT(a_dm_en_rise_slot_channel, tb_i.connect, dm_en_o == $past(chk_dm_en_rise),
+                   clk_i, rst_ni)
+  `OXB_ASSERT_NEXT(a_open_at_disconnect, tb_i.disconnect, (sw_o == '0) && (dm_en_o == '0), clk_i,
+                   rst_ni)
+  `OXB_ASSERT_NEXT(a_strobe_at_connect, tb_i.connect, slot_strobe_o, clk_i, rst_ni)
+  // A switch closes only after every switch has been open for the report gap
+  `OXB_ASSERT_IMPL(a_sw_break_before_make, (sw_o & ~sw_prev_q) != '0,
+                   (sw_prev_q == '0) && (open_age_q >= OPEN_GAP), clk_i, rst_ni)
+`endif
+
 endmodule

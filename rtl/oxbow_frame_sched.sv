@@ -317,6 +317,155 @@ module oxbow_frame_sched
   `OXB_ASSERT_IMPL(a_disconnect_after_connect, tb_o.disconnect,
                    connect_seen_q && (since_connect_q == SINCE_W'(C_DISCONNECT)), clk_i, rst_ni)
 
+  // Checker-only reference model of frame start (spec 4.3), the same as the
+  // formal harness's: sync_i as sampled at the last three edges, the frame
+  // time of the last edge, and whether a real or virtual frame is counting.
+  // A sync sampled at edge s is decided at s + SYNC_LAT from the frame time
+  // of s; a free-running frame's reference edge is the first edge whose
+  // frame time reaches P; leaving reset or STOPPED with ENABLE set starts a
+  // virtual frame at t = T_FRAME_START.
+  localparam int unsigned CHK_T_W = PERIOD_W + 1;
+  localparam logic [CHK_T_W-1:0] CHK_T_MAX = '1;
+  localparam logic [CHK_T_W-1:0] CHK_T_ONE = CHK_T_W'(1);
+  localparam logic [CHK_T_W-1:0] CHK_T_ACT = CHK_T_W'(SYNC_LAT);
+  localparam logic [CHK_T_W-1:0] CHK_T_START = CHK_T_W'(T_FRAME_START);
+  localparam logic [CHK_T_W-1:0] CHK_T_SLOT0 = CHK_T_W'(SYNC_OFS);
+  localparam logic [CHK_T_W-1:0] CHK_T_BUSY = CHK_T_W'(FRAME_BUSY);
+  localparam logic [CHK_T_W-1:0] CHK_T_BUSY_LAST = CHK_T_W'(FRAME_BUSY + SYNC_LAT - 1);
+  localparam logic [PERIOD_W-1:0] CHK_P_BUSY = PERIOD_W'(FRAME_BUSY);
+  localparam int unsigned CHK_CNT_W = CH_W + 1;
+  localparam logic [CHK_CNT_W-1:0] CHK_CNT_ALL = CHK_CNT_W'(NUM_CH);
+  localparam logic [CHK_CNT_W-1:0] CHK_CNT_MAX = '1;
+
+  logic [2:0] chk_sync_hist_q;
+  logic [CHK_T_W-1:0] chk_t_q;
+  logic chk_valid_q;
+  logic chk_real_q;
+  logic chk_act_q;
+  logic chk_act_free_q;
+  logic chk_free_run_q;
+  logic chk_stopped_q;
+  logic chk_seen_q;
+  logic chk_rise;
+  logic [CHK_T_W-1:0] chk_sample_t;
+  logic chk_sample_busy;
+  logic [PERIOD_W-1:0] chk_period;
+  logic chk_deadline;
+  logic chk_accept;
+  logic chk_start_free;
+  logic chk_start;
+  logic chk_virtual;
+  logic [CHK_T_W-1:0] chk_t_d;
+  logic chk_real_d;
+  logic chk_busy_d;
+  logic chk_valid_d;
+  logic chk_busy;
+
+  assign chk_rise = chk_sync_hist_q[1] && !chk_sync_hist_q[2];
+  assign chk_sample_t = chk_t_q - CHK_T_ONE;
+  assign chk_sample_busy = chk_valid_q && chk_real_q && (chk_sample_t < CHK_T_BUSY);
+  assign chk_period = (frame_period_i > CHK_P_BUSY) ? frame_period_i : CHK_P_BUSY;
+  assign chk_deadline = chk_valid_q && (chk_sample_t >= CHK_T_W'(chk_period));
+  assign chk_accept = chk_rise && enable_i && !chk_sample_busy;
+  assign chk_start_free = chk_deadline && enable_i && !chk_accept;
+  assign chk_start = chk_accept || chk_start_free;
+  assign chk_virtual = !chk_valid_q && enable_i && !chk_accept;
+
+  always_comb begin
+    chk_t_d    = chk_t_q;
+    chk_real_d = chk_real_q;
+    if (chk_start) begin
+      chk_t_d    = CHK_T_ACT;
+      chk_real_d = 1'b1;
+    end else if (chk_virtual) begin
+      chk_t_d    = CHK_T_START;
+      chk_real_d = 1'b0;
+    end else if (chk_valid_q && (chk_t_q != CHK_T_MAX)) begin
+      chk_t_d = chk_t_q + CHK_T_ONE;
+    end
+  end
+
+  assign chk_busy_d = chk_real_d && (chk_t_d >= CHK_T_START) && (chk_t_d <= CHK_T_BUSY_LAST);
+  assign chk_valid_d = enable_i || chk_busy_d;
+  assign chk_busy = chk_real_q && (chk_t_q >= CHK_T_START) && (chk_t_q <= CHK_T_BUSY_LAST);
+
+  // Slot history: connect and disconnect edges, edges since the last connect
+  // and connects of the current frame, as seen on the registered strobes
+  logic chk_strobe_q;
+  logic chk_disconnect_q;
+  logic [SINCE_W-1:0] chk_age_q;
+  logic [CHK_CNT_W-1:0] chk_cnt_q;
+  logic chk_slot_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_sync_hist_q <= '0;
+      chk_t_q <= '0;
+      chk_valid_q <= 1'b0;
+      chk_real_q <= 1'b0;
+      chk_act_q <= 1'b0;
+      chk_act_free_q <= 1'b0;
+      chk_free_run_q <= 1'b0;
+      chk_stopped_q <= 1'b0;
+      chk_seen_q <= 1'b0;
+      chk_strobe_q <= 1'b0;
+      chk_disconnect_q <= 1'b0;
+      chk_age_q <= SINCE_MAX;
+      chk_cnt_q <= '0;
+    end else begin
+      chk_sync_hist_q <= {chk_sync_hist_q[1:0], sync_i};
+      chk_t_q <= chk_t_d;
+      chk_valid_q <= chk_valid_d;
+      chk_real_q <= chk_real_d;
+      chk_stopped_q <= !chk_valid_d;
+      chk_act_q <= chk_start;
+      if (chk_start) begin
+        chk_act_free_q <= chk_start_free;
+      end
+      if (chk_act_q) begin
+        chk_free_run_q <= chk_act_free_q;
+        chk_seen_q <= 1'b1;
+      end
+      chk_strobe_q <= tb_q.connect;
+      chk_disconnect_q <= tb_q.disconnect;
+      if (chk_strobe_q) begin
+        chk_age_q <= SINCE_W'(1);
+      end else if (chk_age_q != SINCE_MAX) begin
+        chk_age_q <= chk_age_q + SINCE_W'(1);
+      end
+      if (chk_act_q) begin
+        chk_cnt_q <= '0;
+      end else if (chk_strobe_q && (chk_cnt_q != CHK_CNT_MAX)) begin
+        chk_cnt_q <= chk_cnt_q + CHK_CNT_W'(1);
+      end
+    end
+  end
+
+  // Slot 0 at t = SYNC_OFS, every further slot SLOT_CYC after the one before
+  assign chk_slot_due = chk_real_q && (((chk_cnt_q == '0) && (chk_t_q == CHK_T_SLOT0))
+                                       || ((chk_cnt_q != '0) && (chk_cnt_q < CHK_CNT_ALL)
+                                           && (chk_age_q == SINCE_W'(SLOT_CYC))));
+
+  // Frame start and frame flags as the model gives them (a sync's sample edge
+  // or the free-run deadline is the reference edge, T_FRAME_START before)
+  `OXB_ASSERT(a_frame_start_ref, tb_q.frame_start == chk_act_q, clk_i, rst_ni)
+  `OXB_ASSERT(a_busy_ref, frame_o.busy == chk_busy, clk_i, rst_ni)
+  `OXB_ASSERT(a_stopped_ref, frame_o.stopped == chk_stopped_q, clk_i, rst_ni)
+  `OXB_ASSERT(a_free_run_ref, frame_o.free_run == chk_free_run_q, clk_i, rst_ni)
+  `OXB_ASSERT(a_sync_missing_ref, sync_missing_o == (chk_act_q && chk_act_free_q), clk_i, rst_ni)
+  `OXB_ASSERT(a_sync_early_ref, sync_early_o == (chk_rise && chk_sample_busy), clk_i, rst_ni)
+  // Constant slot length against the model's frame time
+  `OXB_ASSERT_IMPL(a_slots_per_frame, chk_strobe_q, chk_cnt_q < CHK_CNT_ALL, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_slot0_offset, chk_strobe_q && (chk_cnt_q == '0),
+                   chk_real_q && (chk_t_q == CHK_T_SLOT0), clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_slot_spacing, chk_strobe_q && (chk_cnt_q != '0),
+                   chk_age_q == SINCE_W'(SLOT_CYC), clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_slot_present, chk_slot_due, chk_strobe_q, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_frame_complete, tb_q.frame_start && chk_seen_q, chk_cnt_q == CHK_CNT_ALL,
+                   clk_i, rst_ni)
+  `OXB_ASSERT(a_disconnect_offset, chk_disconnect_q == (chk_age_q == SINCE_W'(C_DISCONNECT)),
+              clk_i, rst_ni)
+
   `OXB_COVER(c_sync_accept, accept_sync, clk_i, rst_ni)
   `OXB_COVER(c_sync_early, sync_early_o, clk_i, rst_ni)
   `OXB_COVER(c_sync_missing, start_free, clk_i, rst_ni)
