@@ -72,7 +72,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Clock and DUT
   // ---------------------------------------------------------------------------
-  logic clk_i;
+  logic clk_i = 1'b0;  // no edge at time 0, whatever the random initial state
   initial begin
     // Low first, so the reset falls at time 0 before the first rising edge.
     clk_i = 1'b0;
@@ -229,6 +229,36 @@ module tb_top;
   cg_rec cg_rec_inst = new;
   cg_filter cg_filter_inst = new;
   cg_sync cg_sync_inst = new;
+
+  // Events of the test plan that only the bench's counters see: each counter
+  // increase is sampled once, so the coverage data file records them too
+  typedef enum int {
+    EV_FIFO_FULL,
+    EV_RESET_IN_SEARCH,
+    EV_RESET_IN_REPORT,
+    EV_HOLD_DEFERRED,
+    EV_TRANSFER_EDGE_WRITE,
+    EV_SPARE_RISE,
+    EV_SPARE_CLEAR,
+    EV_SYNC_WHILE_STOPPED
+  } bench_event_e;
+
+  bench_event_e cov_event;
+
+  covergroup cg_bench;
+    cp_event: coverpoint cov_event {
+      bins fifo_full = {EV_FIFO_FULL};
+      bins reset_in_search = {EV_RESET_IN_SEARCH};
+      bins reset_in_report = {EV_RESET_IN_REPORT};
+      bins hold_deferred = {EV_HOLD_DEFERRED};
+      bins transfer_edge_write = {EV_TRANSFER_EDGE_WRITE};
+      bins spare_rise = {EV_SPARE_RISE};
+      bins spare_clear = {EV_SPARE_CLEAR};
+      bins sync_while_stopped = {EV_SYNC_WHILE_STOPPED};
+    }
+  endgroup
+
+  cg_bench cg_bench_inst = new;
 
   // ---------------------------------------------------------------------------
   // Frame tracker: an independent reading of section 4 (frame accept, early,
@@ -963,6 +993,47 @@ module tb_top;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Bench events into the coverage data file
+  // ---------------------------------------------------------------------------
+  int seen_fifo_full;
+  int seen_reset_search;
+  int seen_reset_report;
+  int seen_deferred;
+  int seen_edge_writes;
+  int seen_spare_rise;
+  int seen_spare_clear;
+  int seen_stopped_syncs;
+
+  function automatic void bench_event(bit happened, bench_event_e event_id);
+    if (!happened) return;
+    cov_event = event_id;
+    cg_bench_inst.sample();
+  endfunction
+
+  // The negative edge at time 0 (a random initial clock level) comes before
+  // the reset; its counts are only the starting point
+  function automatic void sample_bench_events();
+    if (cycle > 0) begin
+      bench_event(cov_fifo_full != seen_fifo_full, EV_FIFO_FULL);
+      bench_event(cov_reset_search != seen_reset_search, EV_RESET_IN_SEARCH);
+      bench_event(cov_reset_report != seen_reset_report, EV_RESET_IN_REPORT);
+      bench_event(transfers_deferred != seen_deferred, EV_HOLD_DEFERRED);
+      bench_event(transfer_edge_writes != seen_edge_writes, EV_TRANSFER_EDGE_WRITE);
+      bench_event(cov_spare_rise != seen_spare_rise, EV_SPARE_RISE);
+      bench_event(cov_spare_clear != seen_spare_clear, EV_SPARE_CLEAR);
+      bench_event(cov_ignored_stopped != seen_stopped_syncs, EV_SYNC_WHILE_STOPPED);
+    end
+    seen_fifo_full = cov_fifo_full;
+    seen_reset_search = cov_reset_search;
+    seen_reset_report = cov_reset_report;
+    seen_deferred = transfers_deferred;
+    seen_edge_writes = transfer_edge_writes;
+    seen_spare_rise = cov_spare_rise;
+    seen_spare_clear = cov_spare_clear;
+    seen_stopped_syncs = cov_ignored_stopped;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Per-edge processes
   // ---------------------------------------------------------------------------
   always @(posedge clk_i) begin
@@ -981,6 +1052,7 @@ module tb_top;
                  int'(comp_i), int'(dm_finish_i), code_lo, code_hi);
     track_edge();
     if (oxm_ref_fifo_count() >= int'(FIFO_DEPTH)) cov_fifo_full++;
+    sample_bench_events();
     if (cycle >= cycle_budget) begin
       $display("WATCHDOG: test %s exceeded its budget of %0d cycles", test_name, cycle_budget);
       finish_test(1'b0);
@@ -1023,6 +1095,7 @@ module tb_top;
       bus_q.delete();
       read_pend_q.delete();
     end
+    sample_bench_events();
   end
 
   // Outputs go safe at once when reset asserts
@@ -1329,7 +1402,11 @@ module tb_top;
   task automatic test_search_noise();
     int  frames;
     real fraction;
+    int  min_searches;
     frames = 626;
+    min_searches = 10_000;
+    // A shortened run (coverage) checks every search it makes instead
+    if ($value$plusargs("frames=%d", frames)) min_searches = frames * NUM_CH;
     init_bench(longint'(frames + 3) * (FRAME_BUSY + NOMINAL_SYNC_MARGIN) + 30_000);
     plan_mode = PLAN_UNIFORM;
     noise_on  = 1'b1;
@@ -1343,12 +1420,14 @@ module tb_top;
     fraction = (noise_total > 0) ? real'(noise_within) / real'(noise_total) : 0.0;
     $display("FIGURE noisy searches %0d, within one code %0d, fraction %0.4f (limit 0.99)",
              noise_total, noise_within, fraction);
-    finish_test(noise_total >= 10_000 && fraction >= 0.99);
+    finish_test(noise_total >= min_searches && fraction >= 0.99);
   endtask
 
   task automatic test_timing_soak();
     longint slots_target;
     slots_target = 20_000;
+    // A shortened run (coverage) keeps every check of the full one
+    void'($value$plusargs("slots=%d", slots_target));
     init_bench(longint'(slots_target / NUM_CH + 10) * 26_000);
     plan_mode = PLAN_UNIFORM;
     sync_mode = SYNC_SOAK;
@@ -1932,6 +2011,95 @@ module tb_top;
     finish_test(ok);
   endtask
 
+  // A push at the edge at which the sink accepts the head of a full FIFO is
+  // dropped: the acceptance makes no room (8.2). Frame 1 fills the FIFO with
+  // its two records per slot; in frame 2 the sink accepts once, at slot 0's
+  // offset push, so that record is dropped and its delay record, stored one
+  // edge later, carries the drop flag; the rest of frame 2 is dropped.
+  task automatic test_fifo_pop_drop();
+    logic [31:0] drop_cnt;
+    record_t rec;
+    int ofs_f2_ch0;
+    int dly_f2_ch0_flagged;
+    int first_f3_flagged;
+    int expected_drops;
+    bit seen_f3;
+    bit ok;
+    init_bench(4 * 22_000 + 30_000);
+    plan_mode = PLAN_UNIFORM;
+    for (int ch = 0; ch < NUM_CH; ch++) plan_channel(ch, 1);
+    sink_mode = SINK_NEVER;
+    apply_reset(5);
+    if (2 * NUM_CH != FIFO_DEPTH) tb_error("the test needs FIFO_DEPTH = 2 x NUM_CH");
+    wait_frame(2);
+    wait_edge(slot_edge(0, C_PUSH_OFS) - 1);
+    sink_mode = SINK_ALWAYS;  // ready for the push edge only
+    wait_cycles(1);
+    sink_mode = SINK_NEVER;
+    wait_frame(3);
+    drain(3000);
+    wait_edge(trk_ref + FRAME_BUSY);
+    plan_mode = PLAN_NONE;
+    drain(2000);
+    ofs_f2_ch0 = 0;
+    dly_f2_ch0_flagged = 0;
+    first_f3_flagged = 0;
+    seen_f3 = 1'b0;
+    foreach (rec_q[idx]) begin
+      rec = rec_q[idx].rec;
+      if (rec.frame == 2 && rec.channel == 0 && rec.kind == KIND_OFFSET) ofs_f2_ch0++;
+      if (rec.frame == 2 && rec.channel == 0 && rec.kind == KIND_DELAY && rec.drop)
+        dly_f2_ch0_flagged++;
+      if (rec.frame == 3 && !seen_f3) begin
+        seen_f3 = 1'b1;
+        first_f3_flagged = int'(rec.drop);
+      end
+    end
+    // One offset record at the pop edge, then every push of frame 2 after
+    // slot 0's delay record
+    expected_drops = 1 + 2 * (NUM_CH - 1);
+    csr_read(A_DROP_CNT, drop_cnt);
+    ok = (ofs_f2_ch0 == 0) && (dly_f2_ch0_flagged == 1) && (first_f3_flagged == 1) &&
+        (drop_cnt == 32'(expected_drops)) && (drops_seen == expected_drops);
+    $display(
+        "FIGURE frame 2 ch 0: offset records %0d (expected 0), flagged delay records %0d (expected 1); first frame-3 record flagged %0d; DROP_CNT %0d, drops seen %0d, expected %0d",
+        ofs_f2_ch0, dly_f2_ch0_flagged, first_f3_flagged, drop_cnt, drops_seen, expected_drops);
+    finish_test(ok);
+  endtask
+
+  // Every decision filter setting, the reserved code included, with comparator
+  // noise so that 1, 3 and 5 samples decide differently; the cycle reference
+  // checks the drive of every step. FILTER written in frame f acts in f + 1.
+  task automatic test_filter_settings();
+    int frame_filter[5];
+    bit ok;
+    init_bench(5 * 22_000 + 30_000);
+    plan_mode = PLAN_UNIFORM;
+    oxm_plant_set_noise(1.0);
+    for (int ch = 0; ch < NUM_CH; ch++) plan_channel(ch, 1);
+    apply_reset(5);
+    for (int frame = 1; frame <= 4; frame++) begin
+      wait_frame(frame);
+      frame_filter[frame] = int'(mir_filter_act);
+      if (frame < 4) begin
+        wait_edge(trk_ref + 5000);
+        csr_write(A_CTRL, 32'h0000_0001 | (32'(frame) << 4));
+        expect_read(A_CTRL, 32'h0000_0001 | (32'(frame) << 4), "CTRL FILTER in the shadow");
+      end
+    end
+    wait_edge(trk_ref + FRAME_BUSY);
+    plan_mode = PLAN_NONE;
+    drain(2000);
+    ok = records_accepted == 4 * 2 * NUM_CH;
+    for (int frame = 1; frame <= 4; frame++) begin
+      $display("FIGURE frame %0d: active FILTER %0d, expected %0d", frame, frame_filter[frame],
+               frame - 1);
+      if (frame_filter[frame] != frame - 1) ok = 1'b0;
+    end
+    $display("FIGURE records %0d, expected %0d", records_accepted, 4 * 2 * NUM_CH);
+    finish_test(ok);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1992,6 +2160,8 @@ module tb_top;
       "reset_mid_search": test_reset_mid_search();
       "delay_codes": test_delay_codes();
       "recal_drift": test_recal_drift();
+      "fifo_pop_drop": test_fifo_pop_drop();
+      "filter_settings": test_filter_settings();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
