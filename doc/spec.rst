@@ -271,7 +271,9 @@ WAIT      enabled and idle: waiting for a sync or the free-run deadline.
   sticky status SYNC_EARLY; timing is untouched. This holds whether or not
   ENABLE is set.
 * A sync while STOPPED is ignored and flags nothing.
-* Let ``P = max(FRAME_PERIOD, FRAME_BUSY)`` (the clamp). If no sync is sampled
+* Let ``P = max(FRAME_PERIOD, FRAME_BUSY)`` (the clamp), with FRAME_PERIOD
+  from the active bank, which changes only at frame-start edges and while
+  STOPPED, so P is constant while a frame waits. If no sync is sampled
   at the edges ``t = FRAME_BUSY .. P - 1``, the edge ``t = P`` is the reference
   edge of a free-running frame: sticky SYNC_MISSING and live FREE_RUN are set,
   and every record of that frame carries the free-running flag.
@@ -720,7 +722,15 @@ formal``), each property also as concurrent SVA run in simulation:
 * constant slot length: consecutive connect strobes within a frame are exactly
   SLOT_CYC edges apart, and a slot's disconnect is exactly C_DISCONNECT edges
   after its connect;
-* no two channels connected: ``sw_o`` has at most one bit set at every edge.
+* no two channels connected: ``sw_o`` has at most one bit set at every edge,
+  and a switch closes only after every switch has been open for
+  SLOT_CYC - C_DISCONNECT = 32 edges;
+* result FIFO: the count never exceeds FIFO_DEPTH, no pop when empty, a drop
+  only when full;
+* Avalon-ST: valid and data held until accepted.
+
+The proofs are unbounded (k-induction) at the default parameters, with free
+inputs and a reset only in the first step.
 
 12. Test plan
 =============
@@ -761,6 +771,11 @@ delay_codes         all 256 codes, timeout, early finish        status and taps 
 recal_drift         offset drift walks the trim to TRIM_LIMIT   trims equal the model every frame;
                                                                 spare_req_o rises in the frame the
                                                                 model predicts
+fifo_pop_drop       a push into a full FIFO at the edge the     the push is dropped (8.2), the next
+                    sink accepts the head                       stored record is flagged, DROP_CNT
+                                                                right; outputs equal the model
+filter_settings     FILTER 0, 1, 2 and 3 under comparator       every output equal to the model at
+                    noise of 1 LSB                              every edge
 =================== =========================================== =====================================
 
 A noise-search result is within one code when, with ``v = (-1)^S · β · 2^m``
