@@ -58,3 +58,15 @@ synth:
 	$(MAKE) $(FLOW_ARGS) synth
 pnr:
 	$(MAKE) $(FLOW_ARGS)
+
+# Checks added once every unit runs at the top level; each script owns its build folder.
+.PHONY: coverage formal mutants gl-test
+coverage:
+	bash tests/coverage/run_coverage.sh
+formal:
+	bash formal/run_formal.sh
+mutants:
+	bash tests/mutants/run_mutants.sh
+# Gate-level checks of the synthesized netlist from 'make synth' (release only).
+gl-test:
+	bash flow/gl_test.sh
