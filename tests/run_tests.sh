@@ -23,9 +23,10 @@ while read -r unit seedname seed extra; do
   [[ -z "$unit" || "$unit" == \#* ]] && continue
   selected "$unit" || continue
   bdir="$BUILD/unit_$unit"
-  if [ ! -x "$bdir/Vtb_$unit" ] || [ -n "$(find rtl tests/unit/$unit -newer "$bdir/Vtb_$unit" -type f 2>/dev/null | head -1)" ]; then
+  if [ ! -x "$bdir/Vtb_$unit" ] || [ -n "$(find rtl tests/unit/common tests/unit/$unit -newer "$bdir/Vtb_$unit" -type f 2>/dev/null | head -1)" ]; then
     echo "build unit $unit"
-    srcs=(tests/unit/$unit/*.sv)
+    # The shared bench package first, then the unit's own bench
+    srcs=(tests/unit/common/*.sv tests/unit/$unit/*.sv)
     csrc=$(ls tests/unit/$unit/*.c tests/unit/$unit/*.cpp 2>/dev/null)
     if ! $VERILATOR "${VFLAGS[@]}" -j "$JOBS" -f rtl/oxbow.f "${srcs[@]}" $csrc \
          --top-module "tb_$unit" -Mdir "$bdir" >"$BUILD/logs/build_unit_$unit.log" 2>&1; then

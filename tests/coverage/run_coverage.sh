@@ -57,8 +57,8 @@ build() {
     srcs=(tests/top/*.sv tests/model/*.c -CFLAGS -Itests/model -CFLAGS -I../../../tests/model -LDFLAGS -lm)
     top=tb_top; inputs="rtl tests/top tests/model"
   else
-    srcs=(tests/unit/$name/*.sv $(ls tests/unit/$name/*.c tests/unit/$name/*.cpp 2>/dev/null))
-    top=tb_$name; inputs="rtl tests/unit/$name"
+    srcs=(tests/unit/common/*.sv tests/unit/$name/*.sv $(ls tests/unit/$name/*.c tests/unit/$name/*.cpp 2>/dev/null))
+    top=tb_$name; inputs="rtl tests/unit/common tests/unit/$name"
   fi
   if [ ! -x "$bdir/V$top" ] || [ -n "$(find $inputs tests/coverage/run_coverage.sh -newer "$bdir/V$top" -type f | head -1)" ]; then
     rm -f "$bdir/V$top"

@@ -63,7 +63,7 @@ build_in() {
     srcs=("$ROOT"/tests/top/*.sv "$ROOT"/tests/model/*.c -CFLAGS "-I$ROOT/tests/model" -LDFLAGS -lm
           --top-module tb_top)
   else
-    srcs=("$ROOT"/tests/unit/"$key"/*.sv $(ls "$ROOT"/tests/unit/"$key"/*.c "$ROOT"/tests/unit/"$key"/*.cpp 2>/dev/null)
+    srcs=("$ROOT"/tests/unit/common/*.sv "$ROOT"/tests/unit/"$key"/*.sv $(ls "$ROOT"/tests/unit/"$key"/*.c "$ROOT"/tests/unit/"$key"/*.cpp 2>/dev/null)
           --top-module "tb_$key")
   fi
   (cd "$dir" && timeout "$BUILD_LIMIT" "$VERILATOR" "${VFLAGS[@]}" -j 1 -f rtl/oxbow.f "${srcs[@]}" \

@@ -3,6 +3,7 @@
 // the switch, delay-monitor enable and slot-strobe edges against the schedule.
 module tb_afe_switch;
   import oxbow_pkg::*;
+  import oxbow_unit_tb_pkg::*;
 
   localparam int unsigned CLK_HALF = 10;
   localparam int unsigned DRIVE_DELAY = 1;
@@ -56,44 +57,9 @@ module tb_afe_switch;
     end
   endtask
 
-  // Fields that the timebase leaves undefined (slot fields outside a slot,
-  // step fields outside the search phase) are random unless +tb_dc_zero.
-  function automatic timebase_t idle_timebase();
-    timebase_t idle_tb;
-    idle_tb = '0;
-    idle_tb.phase = PH_IDLE;
-    if (!dont_care_zero) begin
-      idle_tb.slot_idx = CH_W'($urandom_range(NUM_CH - 1));
-      idle_tb.slot_cyc = SLOT_CYC_W'($urandom_range(SLOT_CYC - 1));
-      idle_tb.step_idx = STEP_IDX_W'($urandom_range(STEPS - 1));
-      idle_tb.step_cyc = STEP_CYC_W'($urandom_range(STEP_CYC - 1));
-    end
-    return idle_tb;
-  endfunction
-
-  function automatic timebase_t slot_timebase(input int unsigned slot, input int unsigned cyc);
-    timebase_t slot_tb;
-    slot_tb          = idle_timebase();
-    slot_tb.in_slot  = 1'b1;
-    slot_tb.slot_idx = CH_W'(slot);
-    slot_tb.slot_cyc = SLOT_CYC_W'(cyc);
-    if (cyc < C_FIRST_STEP) begin
-      slot_tb.phase = PH_CONNECT;
-    end else if (cyc < C_DISCONNECT) begin
-      slot_tb.phase      = PH_SEARCH;
-      slot_tb.step_idx   = STEP_IDX_W'((cyc - C_FIRST_STEP) / STEP_CYC);
-      slot_tb.step_cyc   = STEP_CYC_W'((cyc - C_FIRST_STEP) % STEP_CYC);
-      slot_tb.step_start = ((cyc - C_FIRST_STEP) % STEP_CYC) == 0;
-    end else begin
-      slot_tb.phase = PH_REPORT;
-    end
-    slot_tb.connect    = (cyc == C_CONNECT);
-    slot_tb.disconnect = (cyc == C_DISCONNECT);
-    slot_tb.push_ofs   = (cyc == C_PUSH_OFS);
-    slot_tb.push_dly   = (cyc == C_PUSH_DLY);
-    slot_tb.trim_upd   = (cyc == C_TRIM_UPD);
-    return slot_tb;
-  endfunction
+  // The timebase comes from oxbow_unit_tb_pkg. Fields that it leaves
+  // undefined (slot fields outside a slot, step fields outside the search
+  // phase) are random unless +tb_dc_zero.
 
   // Reference and checks. At each falling edge the inputs still hold the
   // values sampled at the rising edge just passed, so the expected register
@@ -159,7 +125,7 @@ module tb_afe_switch;
   task automatic idle_cycles(input int unsigned count);
     repeat (count) begin
       tick();
-      tb_drive = idle_timebase();
+      tb_drive = idle_timebase(!dont_care_zero);
     end
   endtask
 
@@ -195,7 +161,7 @@ module tb_afe_switch;
   task automatic run_slot(input int unsigned slot, input int abort_cyc);
     for (int unsigned cyc = 0; cyc < SLOT_CYC; cyc++) begin
       tick();
-      tb_drive = slot_timebase(slot, cyc);
+      tb_drive = slot_timebase(slot, cyc, !dont_care_zero);
       if (int'(cyc) == abort_cyc) begin
         // An arbitrary point between two edges
         if ($urandom_range(1)) #(CLK_HALF / 2);
@@ -207,7 +173,7 @@ module tb_afe_switch;
         end
         // The unit's reset comes from the reset synchronizer, so it spans at
         // least one rising edge and releases between edges.
-        tb_drive = idle_timebase();
+        tb_drive = idle_timebase(!dont_care_zero);
         idle_cycles($urandom_range(2, 5));
         rst_n = 1'b1;
         return;
@@ -248,7 +214,7 @@ module tb_afe_switch;
     cycles = 0;
     checking = 1'b0;
     rst_n = 1'b1;
-    tb_drive = idle_timebase();
+    tb_drive = idle_timebase(!dont_care_zero);
     cfg_drive = random_cfg();
     #(DRIVE_DELAY);
     rst_n = 1'b0;

@@ -5,6 +5,7 @@
 
 module tb_frame_sched;
   import oxbow_pkg::*;
+  import oxbow_unit_tb_pkg::*;
 
   localparam int unsigned CLK_HALF = 10;
   localparam int unsigned DRIVE_DELAY = 1;
@@ -111,46 +112,15 @@ module tb_frame_sched;
   // ---------------------------------------------------------------------------
   // Timebase of one edge from its frame time (spec 4.2)
   // ---------------------------------------------------------------------------
-  function automatic timebase_t idle_timebase();
-    timebase_t idle_tb;
-    idle_tb = '0;
-    idle_tb.phase = PH_IDLE;
-    return idle_tb;
-  endfunction
-
-  function automatic timebase_t slot_timebase(input int unsigned slot, input int unsigned cyc);
-    timebase_t slot_tb;
-    slot_tb          = idle_timebase();
-    slot_tb.in_slot  = 1'b1;
-    slot_tb.slot_idx = CH_W'(slot);
-    slot_tb.slot_cyc = SLOT_CYC_W'(cyc);
-    if (cyc < C_FIRST_STEP) begin
-      slot_tb.phase = PH_CONNECT;
-    end else if (cyc < C_DISCONNECT) begin
-      slot_tb.phase      = PH_SEARCH;
-      slot_tb.step_idx   = STEP_IDX_W'((cyc - C_FIRST_STEP) / STEP_CYC);
-      slot_tb.step_cyc   = STEP_CYC_W'((cyc - C_FIRST_STEP) % STEP_CYC);
-      slot_tb.step_start = ((cyc - C_FIRST_STEP) % STEP_CYC) == 0;
-    end else begin
-      slot_tb.phase = PH_REPORT;
-    end
-    slot_tb.connect    = (cyc == C_CONNECT);
-    slot_tb.disconnect = (cyc == C_DISCONNECT);
-    slot_tb.push_ofs   = (cyc == C_PUSH_OFS);
-    slot_tb.push_dly   = (cyc == C_PUSH_DLY);
-    slot_tb.trim_upd   = (cyc == C_TRIM_UPD);
-    return slot_tb;
-  endfunction
-
   function automatic timebase_t frame_timebase(input longint at_edge);
     timebase_t frame_tb;
     longint    frame_t;
-    frame_tb = idle_timebase();
+    frame_tb = idle_timebase(1'b0);
     if (ref_real) begin
       frame_t = at_edge - ref_start;
       if (frame_t >= longint'(SYNC_OFS) && frame_t < FB) begin
         frame_tb = slot_timebase(int'((frame_t - SYNC_OFS) / SLOT_CYC),
-                                 int'((frame_t - SYNC_OFS) % SLOT_CYC));
+                                 int'((frame_t - SYNC_OFS) % SLOT_CYC), 1'b0);
       end
       frame_tb.frame_start = (frame_t == longint'(T_FRAME_START));
     end
@@ -220,7 +190,7 @@ module tb_frame_sched;
       sync_prev      = 1'b0;
       rise_prev      = 1'b0;
       accept_pending = 1'b0;
-      exp_tb         = idle_timebase();
+      exp_tb         = idle_timebase(1'b0);
       exp_frame      = '0;
       exp_early      = 1'b0;
       exp_missing    = 1'b0;

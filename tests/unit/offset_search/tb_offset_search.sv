@@ -4,6 +4,7 @@
 
 module tb_offset_search;
   import oxbow_pkg::*;
+  import oxbow_unit_tb_pkg::*;
 
   localparam int unsigned CLK_HALF = 10;
   localparam int unsigned DRIVE_DELAY = 1;
@@ -118,45 +119,8 @@ module tb_offset_search;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Timebase (spec 4.2); undefined fields random unless +tb_dc_zero
-  // ---------------------------------------------------------------------------
-  function automatic timebase_t idle_timebase();
-    timebase_t idle_tb;
-    idle_tb = '0;
-    idle_tb.phase = PH_IDLE;
-    if (!dont_care_zero) begin
-      idle_tb.slot_idx = CH_W'($urandom_range(NUM_CH - 1));
-      idle_tb.slot_cyc = SLOT_CYC_W'($urandom_range(SLOT_CYC - 1));
-      idle_tb.step_idx = STEP_IDX_W'($urandom_range(STEPS - 1));
-      idle_tb.step_cyc = STEP_CYC_W'($urandom_range(STEP_CYC - 1));
-    end
-    return idle_tb;
-  endfunction
-
-  function automatic timebase_t slot_timebase(input int unsigned slot, input int unsigned cyc);
-    timebase_t slot_tb;
-    slot_tb          = idle_timebase();
-    slot_tb.in_slot  = 1'b1;
-    slot_tb.slot_idx = CH_W'(slot);
-    slot_tb.slot_cyc = SLOT_CYC_W'(cyc);
-    if (cyc < C_FIRST_STEP) begin
-      slot_tb.phase = PH_CONNECT;
-    end else if (cyc < C_DISCONNECT) begin
-      slot_tb.phase      = PH_SEARCH;
-      slot_tb.step_idx   = STEP_IDX_W'((cyc - C_FIRST_STEP) / STEP_CYC);
-      slot_tb.step_cyc   = STEP_CYC_W'((cyc - C_FIRST_STEP) % STEP_CYC);
-      slot_tb.step_start = ((cyc - C_FIRST_STEP) % STEP_CYC) == 0;
-    end else begin
-      slot_tb.phase = PH_REPORT;
-    end
-    slot_tb.connect    = (cyc == C_CONNECT);
-    slot_tb.disconnect = (cyc == C_DISCONNECT);
-    slot_tb.push_ofs   = (cyc == C_PUSH_OFS);
-    slot_tb.push_dly   = (cyc == C_PUSH_DLY);
-    slot_tb.trim_upd   = (cyc == C_TRIM_UPD);
-    return slot_tb;
-  endfunction
+  // The timebase (spec 4.2) comes from oxbow_unit_tb_pkg; its undefined
+  // fields are random unless +tb_dc_zero.
 
   // The SM_TABLE register keeps 4 bits per setting; the active bank 3.
   function automatic logic [SM_SETTINGS-1:0][2:0] default_sm_table();
@@ -471,7 +435,7 @@ module tb_offset_search;
   task automatic idle_cycles(input int unsigned count);
     repeat (count) begin
       tick();
-      tb_drive = idle_timebase();
+      tb_drive = idle_timebase(!dont_care_zero);
       comp = $urandom_range(1);
       last_drive = '{dac_beta, dac_sign, sm_out};
     end
@@ -512,7 +476,7 @@ module tb_offset_search;
     else disabled_slots++;
     for (int unsigned cyc = 0; cyc < SLOT_CYC; cyc++) begin
       tick();
-      tb_drive = slot_timebase(slot, cyc);
+      tb_drive = slot_timebase(slot, cyc, !dont_care_zero);
       if (cyc == C_CONNECT) slot_enabled = cfg_drive.ofs_mask[slot];
       comp = comp_value(cyc);
       pins[cyc] = comp;
@@ -738,7 +702,7 @@ module tb_offset_search;
     reference_self_check();
     rst_n = 1'b1;
     comp = 1'b0;
-    tb_drive = idle_timebase();
+    tb_drive = idle_timebase(!dont_care_zero);
     cfg_drive = random_cfg(1'b1);
     last_drive = '0;
     #(DRIVE_DELAY);
