@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
 # Sources Verible must find formatted: the RTL and the SystemVerilog testbenches.
-FORMAT_FILES := $(RTL_FILES) rtl/oxbow_assert.svh $(wildcard tests/unit/*/*.sv tests/top/*.sv formal/*.sv)
+FORMAT_FILES := $(RTL_FILES) rtl/oxbow_assert.svh $(wildcard tests/unit/*/*.sv tests/top/*.sv tests/gl/*.sv formal/*.sv)
 
 .PHONY: all lint lint-verilator lint-slang lint-format format elab test clean
 
@@ -53,11 +53,15 @@ clean:
 # Stock OpenROAD flow on IHP SG13G2 (outside the per-landing CI). Results in build/flow.
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
             WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(shell nproc)
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-check
 synth:
 	$(MAKE) $(FLOW_ARGS) synth
+# The flow itself does not fail on slack or DRC: pnr-check does.
 pnr:
 	$(MAKE) $(FLOW_ARGS)
+	bash flow/pnr_check.sh
+pnr-check:
+	bash flow/pnr_check.sh
 
 # Checks added once every unit runs at the top level; each script owns its build folder.
 .PHONY: coverage formal mutants gl-test

@@ -16,3 +16,9 @@ export CORNERS         = slow fast
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 export CORE_MARGIN      = 20
+
+# Hold repair runs on estimated parasitics (after CTS and global route); in
+# make pnr the extracted parasitics of the routed layout put the fast-corner
+# hold slack of short flop-to-flop paths up to 30 ps lower, so hold is
+# repaired to 50 ps.
+export HOLD_SLACK_MARGIN = 0.05
