@@ -4,6 +4,7 @@
 // for every channel, and checks each enabled slot's result in its valid window.
 module tb_delay_readout;
   import oxbow_pkg::*;
+  import oxbow_unit_tb_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Test constants
@@ -154,26 +155,10 @@ module tb_delay_readout;
   // ---------------------------------------------------------------------------
   function automatic timebase_t slot_edge(int unsigned slot, int unsigned cyc);
     timebase_t edge_tb;
-    edge_tb          = '0;
-    edge_tb.in_slot  = 1'b1;
-    edge_tb.slot_idx = CH_W'(slot);
-    edge_tb.slot_cyc = SLOT_CYC_W'(cyc);
-    if (cyc < C_FIRST_STEP) begin
-      edge_tb.phase = PH_CONNECT;
-    end else if (cyc < C_DISCONNECT) begin
-      edge_tb.phase      = PH_SEARCH;
-      edge_tb.step_idx   = STEP_IDX_W'((cyc - C_FIRST_STEP) / STEP_CYC);
-      edge_tb.step_cyc   = STEP_CYC_W'((cyc - C_FIRST_STEP) % STEP_CYC);
-      edge_tb.step_start = ((cyc - C_FIRST_STEP) % STEP_CYC) == 0;
-    end else begin
-      edge_tb.phase    = PH_REPORT;
-      edge_tb.step_idx = STEP_IDX_W'(STEPS);
-    end
-    edge_tb.connect    = (cyc == C_CONNECT);
-    edge_tb.disconnect = (cyc == C_DISCONNECT);
-    edge_tb.push_ofs   = (cyc == C_PUSH_OFS);
-    edge_tb.push_dly   = (cyc == C_PUSH_DLY);
-    edge_tb.trim_upd   = (cyc == C_TRIM_UPD);
+    edge_tb = slot_timebase(slot, cyc, 1'b0);
+    // Outside the search the step index is a don't-care; this bench drives
+    // it past the last step to show that the unit ignores it
+    if (edge_tb.phase == PH_REPORT) edge_tb.step_idx = STEP_IDX_W'(STEPS);
     return edge_tb;
   endfunction
 

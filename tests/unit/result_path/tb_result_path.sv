@@ -4,6 +4,7 @@
 // clears, a real slot schedule and reset in operation. Seed: +seed=N.
 module tb_result_path;
   import oxbow_pkg::*;
+  import oxbow_unit_tb_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Clocking and run length
@@ -320,20 +321,6 @@ module tb_result_path;
     return $urandom_range(PERCENT - 1, 0) < pct;
   endfunction
 
-  // A report-phase timebase for one slot cycle of slot `slot`
-  function automatic timebase_t report_tb(logic [CH_W-1:0] slot, int unsigned cyc);
-    timebase_t tb;
-    tb = '0;
-    tb.in_slot = 1'b1;
-    tb.phase = PH_REPORT;
-    tb.slot_idx = slot;
-    tb.slot_cyc = SLOT_CYC_W'(cyc);
-    tb.push_ofs = (cyc == C_PUSH_OFS);
-    tb.push_dly = (cyc == C_PUSH_DLY);
-    tb.trim_upd = (cyc == C_TRIM_UPD);
-    return tb;
-  endfunction
-
   function automatic void randomize_results();
     ofs_result_i.status = ofs_status_e'($urandom_range(NUM_OFS_STATUS - 1, 0));
     ofs_result_i.beta = DAC_BITS'($urandom());
@@ -364,7 +351,7 @@ module tb_result_path;
     case (push_state)
       PUSH_GAP: begin
         if (gap_left == 0) begin
-          tb_i = report_tb(next_slot, C_PUSH_OFS);
+          tb_i = slot_timebase(int'(next_slot), C_PUSH_OFS, 1'b0);
           push_state = PUSH_OFS;
         end else begin
           gap_left--;
@@ -376,7 +363,7 @@ module tb_result_path;
         end
       end
       PUSH_OFS: begin
-        tb_i = report_tb(next_slot, C_PUSH_DLY);
+        tb_i = slot_timebase(int'(next_slot), C_PUSH_DLY, 1'b0);
         push_state = PUSH_DLY;
       end
       default: begin
@@ -384,7 +371,7 @@ module tb_result_path;
         gap_left  = $urandom_range(pcfg.gap_max, 0);
         randomize_results();
         if (gap_left == 0) begin
-          tb_i = report_tb(next_slot, C_PUSH_OFS);
+          tb_i = slot_timebase(int'(next_slot), C_PUSH_OFS, 1'b0);
           push_state = PUSH_OFS;
         end else begin
           gap_left--;
@@ -406,11 +393,7 @@ module tb_result_path;
     if ((frame_t >= SYNC_OFS) && (frame_t < FRAME_BUSY)) begin
       slot = (frame_t - SYNC_OFS) / SLOT_CYC;
       cyc  = (frame_t - SYNC_OFS) % SLOT_CYC;
-      tb_i = report_tb(CH_W'(slot), cyc);
-      if (cyc < C_FIRST_STEP) tb_i.phase = PH_CONNECT;
-      else if (cyc < C_DISCONNECT) tb_i.phase = PH_SEARCH;
-      tb_i.connect = (cyc == C_CONNECT);
-      tb_i.disconnect = (cyc == C_DISCONNECT);
+      tb_i = slot_timebase(slot, cyc, 1'b0);
       // results valid from C_DISCONNECT + 2 to the next connect
       if (cyc == C_DISCONNECT + 2) randomize_results();
     end

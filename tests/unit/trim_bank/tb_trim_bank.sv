@@ -4,6 +4,7 @@
 // update strobes with resets in operation. +seed=N selects the stimulus.
 module tb_trim_bank;
   import oxbow_pkg::*;
+  import oxbow_unit_tb_pkg::*;
 
   localparam int unsigned CLK_PERIOD = 20;  // default time unit
   localparam int unsigned DRIVE_SETTLE = 5;  // after the falling edge, before the check
@@ -84,29 +85,8 @@ module tb_trim_bank;
   function automatic timebase_t make_tb(logic in_slot, int unsigned slot_idx, int unsigned slot_cyc,
                                         logic frame_start);
     timebase_t desc;
-    desc = '0;
+    desc = in_slot ? slot_timebase(slot_idx, slot_cyc, 1'b0) : idle_timebase(1'b0);
     desc.frame_start = frame_start;
-    desc.phase = PH_IDLE;
-    if (in_slot) begin
-      desc.in_slot  = 1'b1;
-      desc.slot_idx = CH_W'(slot_idx);
-      desc.slot_cyc = SLOT_CYC_W'(slot_cyc);
-      if (slot_cyc < C_FIRST_STEP) begin
-        desc.phase = PH_CONNECT;
-      end else if (slot_cyc < C_DISCONNECT) begin
-        desc.phase = PH_SEARCH;
-        desc.step_idx = STEP_IDX_W'((slot_cyc - C_FIRST_STEP) / STEP_CYC);
-        desc.step_cyc = STEP_CYC_W'((slot_cyc - C_FIRST_STEP) % STEP_CYC);
-        desc.step_start = ((slot_cyc - C_FIRST_STEP) % STEP_CYC) == 0;
-      end else begin
-        desc.phase = PH_REPORT;
-      end
-      desc.connect = slot_cyc == C_CONNECT;
-      desc.disconnect = slot_cyc == C_DISCONNECT;
-      desc.push_ofs = slot_cyc == C_PUSH_OFS;
-      desc.push_dly = slot_cyc == C_PUSH_DLY;
-      desc.trim_upd = slot_cyc == C_TRIM_UPD;
-    end
     return desc;
   endfunction
 
