@@ -1,8 +1,12 @@
-# oxbow-monitor: lint, test and elab targets. Every build goes under build/.
+# oxbow block family: lint, test and elab of every block, or of one with BLOCK=<name>.
+# Every build goes under build/<block>/.
 SHELL := /bin/bash
-RTL_F     := rtl/oxbow.f
-RTL_FILES := $(shell cat $(RTL_F))
-BUILD     := build
+# Blocks of this repository; each has rtl/<block>.f, doc/<block>.rst,
+# tests/<block>/, tests/cases/<block>/ and flow/<block>/.
+ALL_BLOCKS := oxbow_monitor
+BLOCK  ?= all
+BLOCKS := $(if $(filter all,$(BLOCK)),$(ALL_BLOCKS),$(BLOCK))
+BUILD  := build
 export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
@@ -10,20 +14,27 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 
-# Sources Verible must find formatted: the RTL and the SystemVerilog testbenches.
-FORMAT_FILES := $(RTL_FILES) rtl/oxbow_assert.svh $(wildcard tests/unit/*/*.sv tests/top/*.sv tests/gl/*.sv formal/*.sv)
+# Sources Verible must find formatted: the RTL and every SystemVerilog bench and harness.
+FORMAT_FILES = $(sort $(foreach b,$(BLOCKS),$(shell cat rtl/$(b).f)) rtl/common/oxbow_assert.svh \
+  $(foreach b,$(BLOCKS),$(shell find tests/$(b) formal/$(b) -name '*.sv' 2>/dev/null)))
 
-.PHONY: all lint lint-verilator lint-slang lint-format format elab test clean
+.PHONY: all lint lint-verilator lint-slang lint-format format elab test run-test clean
 
 all: lint test elab
 
 lint: lint-verilator lint-slang lint-format
 
+# Top module of a block = its name; extra configurations from tests/cases/<block>/configs.list
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Irtl lint/verilator.vlt -f $(RTL_F) --top-module oxbow_monitor
+	@set -e; for b in $(BLOCKS); do \
+	  echo "verilator lint $$b"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl/common lint/verilator.vlt -f rtl/$$b.f --top-module $$b; \
+	done
 
 lint-slang:
-	$(SLANG) -Irtl --top oxbow_monitor -f $(RTL_F)
+	@set -e; for b in $(BLOCKS); do \
+	  echo "slang $$b"; $(SLANG) -q -Irtl/common --top $$b -f rtl/$$b.f; \
+	done
 
 # --verify takes one file per call; every file is checked, then any miss fails.
 lint-format:
@@ -34,43 +45,61 @@ lint-format:
 format:
 	$(VERIBLE_FORMAT) --inplace $(FORMAT_FILES)
 
+# Structural check: Yosys (read_slang) reads each block and fails on a latch,
+# a combinational loop, an undriven or a multiply driven net.
 elab:
-	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log flow/elab.ys
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@set -e; mkdir -p $(BUILD)/elab; for b in $(BLOCKS); do \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -D SYNTHESIS -I rtl/common --top $$b -f rtl/$$b.f; \
+	    hierarchy -check -top $$b; proc; flatten; opt_clean; check -assert -noinit; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; tee -o $(BUILD)/elab/$$b.stat stat"; \
+	  echo "elab $$b: no latch, loop, undriven or multiply driven net"; \
+	done
 
-# All unit and top-level tests listed in tests/cases/*.list; prints 'N passed, N failed'.
+# Every block's tests; each block prints its own count, the last line is the total.
 test:
-	bash tests/run_tests.sh
+	@pass=0; fail=0; for b in $(BLOCKS); do \
+	  bash tests/run_tests.sh $$b | tee $(BUILD)/test_$$b.out; \
+	  line=$$(tail -1 $(BUILD)/test_$$b.out); \
+	  p=$$(sed -n 's/.* \([0-9]*\) passed, \([0-9]*\) failed$$/\1/p' <<<"$$line"); \
+	  f=$$(sed -n 's/.* \([0-9]*\) passed, \([0-9]*\) failed$$/\2/p' <<<"$$line"); \
+	  [ -n "$$p" ] || { p=0; f=1; echo "$$b: no result line"; }; \
+	  pass=$$((pass+p)); fail=$$((fail+f)); \
+	done; echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+$(BUILD):
+	mkdir -p $@
+test: | $(BUILD)
 
-# One test: make run-test T=<unit name or top test name>
+# One test: make run-test BLOCK=<block> T=<unit or top test name>
 run-test:
-	bash tests/run_tests.sh $(T)
+	bash tests/run_tests.sh $(BLOCKS) $(T)
 
 clean:
 	rm -rf $(BUILD)
 
-# Stock OpenROAD flow on IHP SG13G2 (outside the per-landing CI). Results in build/flow.
-FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-            WORK_HOME=$(CURDIR)/$(BUILD)/flow NUM_CORES=$(shell nproc)
-.PHONY: synth pnr pnr-check
-synth:
+# Stock OpenROAD flow on IHP SG13G2 (outside the per-landing CI), one block at a
+# time: make pnr BLOCK=<block>. Results in build/<block>/flow.
+FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCKS)/config.mk \
+            WORK_HOME=$(CURDIR)/$(BUILD)/$(BLOCKS)/flow NUM_CORES=$(shell nproc)
+.PHONY: synth pnr pnr-check one-block
+one-block:
+	@[ $(words $(BLOCKS)) -eq 1 ] || { echo "name one block: BLOCK=<$(ALL_BLOCKS)>"; exit 1; }
+synth: one-block
 	$(MAKE) $(FLOW_ARGS) synth
 # The flow itself does not fail on slack or DRC: pnr-check does.
-pnr:
+pnr: one-block
 	$(MAKE) $(FLOW_ARGS)
-	bash flow/pnr_check.sh
-pnr-check:
-	bash flow/pnr_check.sh
+	bash flow/pnr_check.sh $(BLOCKS)
+pnr-check: one-block
+	bash flow/pnr_check.sh $(BLOCKS)
 
-# Checks added once every unit runs at the top level; each script owns its build folder.
+# Closure checks of a block once every unit runs at its top level.
 .PHONY: coverage formal mutants gl-test
 coverage:
-	bash tests/coverage/run_coverage.sh
+	@set -e; for b in $(BLOCKS); do bash tests/coverage/run_coverage.sh $$b; done
 formal:
-	bash formal/run_formal.sh
+	@set -e; for b in $(BLOCKS); do bash formal/run_formal.sh $$b; done
 mutants:
-	bash tests/mutants/run_mutants.sh
-# Gate-level checks of the synthesized netlist from 'make synth' (release only).
-gl-test:
-	bash flow/gl_test.sh
+	@set -e; for b in $(BLOCKS); do bash tests/mutants/run_mutants.sh $$b; done
+# Gate-level checks of the synthesized netlist of 'make synth' (release only).
+gl-test: one-block
+	bash flow/gl_test.sh $(BLOCKS)

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # Gate-level checks of the oxbow_monitor netlist from the OpenROAD flow: the
-# reset check from X in Icarus (tests/gl/tb_gl_reset.sv, PDK cell models) and
-# top-level tests of tests/top/tb_top.sv in Verilator on the netlist flattened
+# reset check from X in Icarus (tests/oxbow_monitor/gl/tb_gl_reset.sv, PDK cell models) and
+# top-level tests of tests/oxbow_monitor/top/tb_top.sv in Verilator on the netlist flattened
 # over the Liberty cells. Any missing input, build error or time-out fails.
 set -u
 cd "$(dirname "$0")/.."
-BUILD=build/gl
-FLOW_WORK=${FLOW_WORK:-build/flow}
+BUILD=build/oxbow_monitor/gl
+BLOCK=${1:-oxbow_monitor}
+FLOW_WORK=${FLOW_WORK:-build/$BLOCK/flow}
 # Synthesis result by default; GL_NETLIST=.../6_final.v checks the routed one.
 NETLIST=${GL_NETLIST:-$FLOW_WORK/results/ihp-sg13g2/oxbow_monitor/base/1_2_yosys.v}
 GL_TESTS=${GL_TESTS:-shadow corner_search reset_mid_search}
@@ -35,14 +36,14 @@ for tool in iverilog vvp yosys verilator timeout; do
   command -v "$tool" >/dev/null || { failed "tool $tool not on PATH"; missing=1; }
 done
 for file in "$NETLIST" "$STDCELL/verilog/sg13g2_stdcell.v" "$STDCELL/verilog/sg13g2_udp.v" \
-  "$LIBERTY" tests/gl/tb_gl_reset.sv tests/top/tb_top.sv tests/cases/top.list; do
+  "$LIBERTY" tests/oxbow_monitor/gl/tb_gl_reset.sv tests/oxbow_monitor/top/tb_top.sv tests/cases/oxbow_monitor/top.list; do
   [ -f "$file" ] || { failed "missing $file"; missing=1; }
 done
 [ "$missing" -eq 0 ] || finish
 
 # 1. Reset from X in Icarus. -gno-specify: the cell models' timing checks are
 # not simulated (zero delay); their delayed nets alias the pins.
-if iverilog -g2012 -gno-specify -s tb_gl_reset -o "$BUILD/tb_gl_reset.vvp" tests/gl/tb_gl_reset.sv \
+if iverilog -g2012 -gno-specify -s tb_gl_reset -o "$BUILD/tb_gl_reset.vvp" tests/oxbow_monitor/gl/tb_gl_reset.sv \
   "$NETLIST" "$STDCELL/verilog/sg13g2_stdcell.v" "$STDCELL/verilog/sg13g2_udp.v" \
   >"$BUILD/build_gl_reset.log" 2>&1; then
   timeout 600 vvp -n "$BUILD/tb_gl_reset.vvp" >"$BUILD/gl_reset.log" 2>&1
@@ -59,16 +60,16 @@ if ! yosys -q -l "$BUILD/flatten.log" -p "read_liberty -ignore_miss_func $LIBERT
   finish
 fi
 VFLAGS=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  --x-initial unique --x-assign unique -Irtl -CFLAGS -O1)
-if ! verilator "${VFLAGS[@]}" -j "${GL_JOBS:-3}" rtl/oxbow_pkg.sv "$FLAT" tests/top/*.sv \
-  tests/model/*.c -CFLAGS -I"$PWD/tests/model" -LDFLAGS -lm --top-module tb_top \
+  --x-initial unique --x-assign unique -Irtl/common -CFLAGS -O1)
+if ! verilator "${VFLAGS[@]}" -j "${GL_JOBS:-3}" rtl/oxbow_monitor/oxbow_monitor_pkg.sv "$FLAT" tests/oxbow_monitor/top/*.sv \
+  tests/oxbow_monitor/model/*.c -CFLAGS -I"$PWD/tests/oxbow_monitor/model" -LDFLAGS -lm --top-module tb_top \
   -Mdir "$BUILD/top" >"$BUILD/build_top.log" 2>&1; then
   failed "build top on the netlist (see $BUILD/build_top.log)"
   finish
 fi
 for test in $GL_TESTS; do
-  line=$(awk -v name="$test" '$1 == name {print; exit}' tests/cases/top.list)
-  [ -n "$line" ] || { failed "top test $test not in tests/cases/top.list"; continue; }
+  line=$(awk -v name="$test" '$1 == name {print; exit}' tests/cases/oxbow_monitor/top.list)
+  [ -n "$line" ] || { failed "top test $test not in tests/cases/oxbow_monitor/top.list"; continue; }
   read -r _ seedname seed extra <<<"$line"
   log=$BUILD/top_${test}_$seedname.log
   # shellcheck disable=SC2086

@@ -5,8 +5,9 @@
 # of the final layout. Any missing result, metric or figure fails.
 set -u
 cd "$(dirname "$0")/.."
-FLOW_WORK=${FLOW_WORK:-build/flow}
-BASE=ihp-sg13g2/oxbow_monitor/base
+BLOCK=${1:-oxbow_monitor}
+FLOW_WORK=${FLOW_WORK:-build/$BLOCK/flow}
+BASE=ihp-sg13g2/$BLOCK/base
 RESULTS=$FLOW_WORK/results/$BASE
 ROUTE_METRICS=$FLOW_WORK/logs/$BASE/5_2_route.json
 LIBS=${FLOW_HOME:-/missing-FLOW_HOME}/platforms/ihp-sg13g2/lib

@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys task of formal/*.sby under build/formal/<task> and prints
+# Runs every SymbiYosys task of formal/oxbow_monitor/*.sby under build/formal/<task> and prints
 # one line per property. Exits non-zero unless every task is a proof (mode prove)
 # that ends in PASS: an undecided proof, a time-out, a missing tool, an sby error
 # or a listed property missing from the model is a FAIL.
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
-BUILD=build/formal
+BUILD=build/oxbow_monitor/formal
 TASK_TIMEOUT=${FORMAL_TASK_TIMEOUT:-90}
 mkdir -p "$BUILD"
 fail=0
@@ -20,14 +20,14 @@ done
 # The proofs run at the parameters of the package: print them.
 params=""
 for p in NUM_CH DAC_BITS SETTLE_CYC SM_SETTINGS TDC_TAPS SYNC_OFS FIFO_DEPTH; do
-  v=$(sed -n "s/^ *localparam int unsigned $p = \([0-9]*\);.*/\1/p" rtl/oxbow_pkg.sv)
-  [ -n "$v" ] || { echo "FAIL cannot read parameter $p from rtl/oxbow_pkg.sv"; fail=1; }
+  v=$(sed -n "s/^ *localparam int unsigned $p = \([0-9]*\);.*/\1/p" rtl/oxbow_monitor/oxbow_monitor_pkg.sv)
+  [ -n "$v" ] || { echo "FAIL cannot read parameter $p from rtl/oxbow_monitor/oxbow_monitor_pkg.sv"; fail=1; }
   params="$params $p=$v"
 done
-echo "parameters (rtl/oxbow_pkg.sv):$params"
+echo "parameters (rtl/oxbow_monitor/oxbow_monitor_pkg.sv):$params"
 
 shopt -s nullglob
-sby_files=(formal/*.sby)
+sby_files=(formal/oxbow_monitor/*.sby)
 [ ${#sby_files[@]} -gt 0 ] || { echo "FAIL no .sby file in formal/"; exit 1; }
 
 for sby_file in "${sby_files[@]}"; do

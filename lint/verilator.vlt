@@ -3,7 +3,7 @@
 
 // The package holds every shared constant; each unit uses a subset, so
 // constants unused in one elaboration are expected there.
-lint_off -rule UNUSEDPARAM -file "*oxbow_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*oxbow_monitor_pkg.sv"
 
 // Reset nets are sampled by the assertions' disable-iff clauses, which the
 // linter counts as synchronous use; with SYNTHESIS defined (assertions

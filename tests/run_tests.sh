@@ -1,92 +1,98 @@
 #!/usr/bin/env bash
-# Builds and runs the unit and top-level tests listed in tests/cases/*.list
-# (optionally only those named on the command line) and prints 'N passed, N failed'.
+# Builds and runs one block's unit and top-level tests (tests/cases/<block>/*.list),
+# optionally only those named after the block, and prints 'N passed, N failed'.
+# Usage: tests/run_tests.sh <block> [test or unit name ...]
 set -u
 cd "$(dirname "$0")/.."
-BUILD=build
-JOBS=$(nproc)
+BLOCK=${1:?usage: tests/run_tests.sh <block> [names]}
+shift
+CASES=tests/cases/$BLOCK
+TB=tests/$BLOCK
+BUILD=build/$BLOCK
+JOBS=${JOBS:-$(nproc)}
 VERILATOR=${VERILATOR:-verilator}
 VFLAGS=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-        --x-initial unique --x-assign unique -Irtl -CFLAGS -O1)
+        --x-initial unique --x-assign unique -Irtl/common -CFLAGS -O1)
+[ -f "rtl/$BLOCK.f" ] || { echo "no file list rtl/$BLOCK.f"; echo "0 passed, 1 failed"; exit 1; }
 mkdir -p "$BUILD/logs"
 
-selected() { local name=$1; shift; [ ${#FILTER[@]} -eq 0 ] && return 0
-  for f in "${FILTER[@]}"; do [ "$f" = "$name" ] && return 0; done; return 1; }
 FILTER=("$@")
+selected() { [ ${#FILTER[@]} -eq 0 ] && return 0
+  local f; for f in "${FILTER[@]}"; do [ "$f" = "$1" ] && return 0; done; return 1; }
 
-declare -a RUN_NAMES RUN_CMDS
-build_failed=()
-known=$(grep -v '^\s*#' tests/cases/known_fail.list 2>/dev/null | awk 'NF{print $1}')
+# Configurations: '<name> <verilator -G arguments>' in configs.list; 'default' has none.
+config_args() {
+  [ "$1" = default ] && return 0
+  local line; line=$(awk -v c="$1" '$1 == c { $1 = ""; print; exit }' "$CASES/configs.list" 2>/dev/null)
+  [ -n "$line" ] || return 1
+  echo "$line"
+}
+# Extra build arguments of a bench (other blocks' file lists, C models): <bench dir>/build.args
+# (@ROOT@ stands for the repository root, since the C compiler runs in the build folder)
+extra_args() { [ -f "$1/build.args" ] && grep -v '^\s*#' "$1/build.args" | sed "s#@ROOT@#$PWD#g" | tr '\n' ' '; }
 
-# Unit tests: tests/unit/<unit>/tb_<unit>.sv, listed as '<unit> <seed-name> <seed>'
-while read -r unit seedname seed extra; do
-  [[ -z "$unit" || "$unit" == \#* ]] && continue
-  selected "$unit" || continue
-  bdir="$BUILD/unit_$unit"
-  if [ ! -x "$bdir/Vtb_$unit" ] || [ -n "$(find rtl tests/unit/common tests/unit/$unit -newer "$bdir/Vtb_$unit" -type f 2>/dev/null | head -1)" ]; then
-    echo "build unit $unit"
-    # The shared bench package first, then the unit's own bench
-    srcs=(tests/unit/common/*.sv tests/unit/$unit/*.sv)
-    csrc=$(ls tests/unit/$unit/*.c tests/unit/$unit/*.cpp 2>/dev/null)
-    if ! $VERILATOR "${VFLAGS[@]}" -j "$JOBS" -f rtl/oxbow.f "${srcs[@]}" $csrc \
-         --top-module "tb_$unit" -Mdir "$bdir" >"$BUILD/logs/build_unit_$unit.log" 2>&1; then
-      build_failed+=("unit_$unit"); continue
+declare -a RUN_NAMES RUN_CMDS BUILD_FAILED
+declare -A BUILT
+# build <key> <bench dir> <top module> <config>: one binary per bench and configuration
+build() {
+  local key=$1 dir=$2 top=$3 cfg=$4 bdir="$BUILD/$1" gargs
+  [ -n "${BUILT[$key]:-}" ] && return "${BUILT[$key]}"
+  if ! gargs=$(config_args "$cfg"); then
+    echo "unknown configuration '$cfg'" >"$BUILD/logs/build_$key.log"; BUILT[$key]=1; BUILD_FAILED+=("$key"); return 1
+  fi
+  if [ ! -x "$bdir/V$top" ] || [ -n "$(find rtl "$TB" "$CASES/configs.list" tests/oxbow_monitor/model -newer "$bdir/V$top" -type f 2>/dev/null | head -1)" ]; then
+    echo "build $key"
+    local csrc; csrc=$(ls "$dir"/*.c "$dir"/*.cpp 2>/dev/null)
+    # shellcheck disable=SC2046,SC2086
+    if ! $VERILATOR "${VFLAGS[@]}" -j "$JOBS" -f "rtl/$BLOCK.f" $gargs $(extra_args "$dir") \
+         $(ls "$(dirname "$dir")"/common/*.sv 2>/dev/null) "$dir"/*.sv $csrc -CFLAGS "-I$PWD/$dir" \
+         --top-module "$top" -Mdir "$bdir" >"$BUILD/logs/build_$key.log" 2>&1; then
+      BUILT[$key]=1; BUILD_FAILED+=("$key"); return 1
     fi
   fi
-  RUN_NAMES+=("unit_${unit}_$seedname")
-  RUN_CMDS+=("$bdir/Vtb_$unit +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $extra")
-done < tests/cases/unit.list
+  BUILT[$key]=0; return 0
+}
 
-# Top-level tests: one testbench, '<test> <seed-name> <seed> [plusargs]'
-if [ -f tests/cases/top.list ] && ls tests/top/*.sv >/dev/null 2>&1; then
-  topsel=0
-  while read -r t _; do [[ -z "$t" || "$t" == \#* ]] && continue; selected "$t" && topsel=1; done < tests/cases/top.list
-  if [ $topsel -eq 1 ]; then
-    bdir="$BUILD/top"
-    if [ ! -x "$bdir/Vtb_top" ] || [ -n "$(find rtl tests/top tests/model -newer "$bdir/Vtb_top" -type f | head -1)" ]; then
-      echo "build top"
-      if ! $VERILATOR "${VFLAGS[@]}" -j "$JOBS" -f rtl/oxbow.f tests/top/*.sv tests/model/*.c \
-           -CFLAGS -Itests/model -CFLAGS -I../../tests/model -LDFLAGS -lm \
-           --top-module tb_top -Mdir "$bdir" >"$BUILD/logs/build_top.log" 2>&1; then
-        build_failed+=("top")
-      fi
-    fi
-    if [ -x "$bdir/Vtb_top" ]; then
-      while read -r t seedname seed extra; do
-        [[ -z "$t" || "$t" == \#* ]] && continue
-        selected "$t" || continue
-        RUN_NAMES+=("top_${t}_$seedname")
-        RUN_CMDS+=("$bdir/Vtb_top +test=$t +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $extra")
-      done < tests/cases/top.list
-    fi
-  fi
-fi
+# List lines: '<name> <seed name> <seed> [cfg=<configuration>] [plusargs]'
+# unit.list names tests/<block>/unit/<unit>/tb_<unit>.sv; top.list runs tests/<block>/top/tb_top.sv +test=<name>.
+for scope in unit top; do
+  [ -f "$CASES/$scope.list" ] || continue
+  while read -r name seedname seed rest; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    selected "$name" || continue
+    cfg=default
+    if [[ "$rest" == cfg=* ]]; then cfg=${rest%% *}; cfg=${cfg#cfg=}; rest=${rest#cfg=$cfg}; fi
+    if [ "$scope" = unit ]; then dir=$TB/unit/$name; top=tb_$name; key=unit_${name}_$cfg; plus=""
+    else dir=$TB/top; top=tb_top; key=top_$cfg; plus="+test=$name"; fi
+    build "$key" "$dir" "$top" "$cfg" || continue
+    tag=${scope}_${name}_${seedname}; [ "$cfg" = default ] || tag=${tag}_$cfg
+    RUN_NAMES+=("$tag")
+    RUN_CMDS+=("$BUILD/$key/V$top $plus +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $rest")
+  done <"$CASES/$scope.list"
+done
 
-# Run in parallel, JOBS at a time; each test's log in build/logs/<name>.log
-pids=()
+# Run JOBS at a time; each test's log in build/<block>/logs/<name>.log
 for i in "${!RUN_NAMES[@]}"; do
   ( eval "timeout 1200 ${RUN_CMDS[$i]}" >"$BUILD/logs/${RUN_NAMES[$i]}.log" 2>&1
     echo $? >"$BUILD/logs/${RUN_NAMES[$i]}.rc" ) &
-  pids+=($!)
   while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
 done
 wait
 
+known=$(grep -v '^\s*#' "$CASES/known_fail.list" 2>/dev/null | awk 'NF{print $1}')
 pass=0; fail=0; kfail=0
-for b in "${build_failed[@]}"; do echo "FAIL build $b (see $BUILD/logs/build_$b.log)"; fail=$((fail+1)); done
+for b in "${BUILD_FAILED[@]}"; do echo "FAIL build $b (see $BUILD/logs/build_$b.log)"; fail=$((fail+1)); done
 for n in "${RUN_NAMES[@]}"; do
   rc=$(cat "$BUILD/logs/$n.rc" 2>/dev/null || echo 99)
-  base=${n#top_}; base=${base#unit_}
   if [ "$rc" = 0 ] && grep -q "TEST PASSED" "$BUILD/logs/$n.log" && ! grep -q "%Error\|TEST FAILED" "$BUILD/logs/$n.log"; then
-    echo "PASS $n"; pass=$((pass+1))
-  else
-    is_known=0
-    for k in $known; do [[ "$n" == *"_${k}_"* || "$n" == "top_${k}_"* || "$n" == "unit_${k}_"* ]] && is_known=1; done
-    if [ $is_known -eq 1 ]; then echo "KNOWN-FAIL $n (listed in tests/cases/known_fail.list)"; kfail=$((kfail+1))
-    else echo "FAIL $n (rc=$rc, see $BUILD/logs/$n.log)"; fail=$((fail+1)); fi
+    echo "PASS $BLOCK $n"; pass=$((pass+1)); continue
   fi
+  is_known=0
+  for k in $known; do [[ "$n" == *"_${k}_"* ]] && is_known=1; done
+  if [ $is_known -eq 1 ]; then echo "KNOWN-FAIL $BLOCK $n (listed in $CASES/known_fail.list)"; kfail=$((kfail+1))
+  else echo "FAIL $BLOCK $n (rc=$rc, see $BUILD/logs/$n.log)"; fail=$((fail+1)); fi
 done
 [ $kfail -gt 0 ] && echo "$kfail known failure(s), listed in README known issues"
 if [ $((pass+fail)) -eq 0 ]; then echo "no test ran"; echo "0 passed, 1 failed"; exit 1; fi
-echo "$pass passed, $fail failed"
+echo "$BLOCK: $pass passed, $fail failed"
 [ $fail -eq 0 ]

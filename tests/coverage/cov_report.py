@@ -117,7 +117,7 @@ def main():
         print(f"  {kind:6} {pct:5.1f}% ({hit}/{total} points), limit {LIMIT_PCT:.0f}%: {verdict}")
         if verdict != "ok":
             failures.append(f"{kind} coverage {pct:.1f}% below {LIMIT_PCT:.0f}%")
-    print(f"  excluded points: {len(waived)} (tests/coverage/waivers.txt)")
+    print(f"  excluded points: {len(waived)} (tests/cases/oxbow_monitor/coverage_waivers.txt)")
     for key, reason in sorted(waived.items()):
         print(f"    {key[0]}:{key[1]} {key[3]} {key[4]}: {reason}")
     missed = sorted(key for key in kept if kept[key][1] == 0)

@@ -1,16 +1,16 @@
 #!/usr/bin/env bash
 # Coverage target: builds the unit and top testbenches with Verilator line and
-# user coverage, runs tests/cases/coverage.list on two jobs, merges the data
+# user coverage, runs tests/cases/oxbow_monitor/coverage.list on two jobs, merges the data
 # and checks rtl/ line and branch coverage and the test plan's cover points.
 set -u
 cd "$(dirname "$0")/../.."
 export TMPDIR=/tmp
 START=$(date +%s)
-BUILD=build/coverage
+BUILD=build/oxbow_monitor/coverage
 JOBS=2
 WALL_LIMIT_S=600
 RUN_TIMEOUT_S=600
-LIST=tests/cases/coverage.list
+LIST=tests/cases/oxbow_monitor/coverage.list
 VERILATOR=${VERILATOR:-verilator}
 VERILATOR_COVERAGE=${VERILATOR_COVERAGE:-verilator_coverage}
 # The flags of tests/run_tests.sh plus coverage. Verilator 5.052 gives line
@@ -18,7 +18,7 @@ VERILATOR_COVERAGE=${VERILATOR_COVERAGE:-verilator_coverage}
 # (both arms of each if without else-if and of each ?:) with --coverage-line;
 # cover properties and covergroup bins with --coverage-user.
 VFLAGS=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-        --x-initial unique --x-assign unique -Irtl -CFLAGS -O1
+        --x-initial unique --x-assign unique -Irtl/common -CFLAGS -O1
         --coverage-line --coverage-user -j 1)
 
 fail() { echo "coverage: $*"; echo "coverage: FAIL"; exit 1; }
@@ -29,7 +29,7 @@ done
 [ -f "$LIST" ] || fail "$LIST missing"
 mkdir -p "$BUILD/logs" "$BUILD/dat"
 # Data from two versions of the sources cannot be merged into one figure
-sources_sum() { cat rtl/* tests/top/* tests/model/* tests/unit/*/* "$LIST" | cksum; }
+sources_sum() { cat rtl/*.f rtl/*/* tests/oxbow_monitor/top/* tests/oxbow_monitor/model/* tests/oxbow_monitor/unit/*/* "$LIST" | cksum; }
 SOURCES_AT_START=$(sources_sum)
 rm -f "$BUILD"/dat/*.dat "$BUILD"/logs/*.rc "$BUILD"/logs/*.done
 
@@ -37,8 +37,8 @@ rm -f "$BUILD"/dat/*.dat "$BUILD"/logs/*.rc "$BUILD"/logs/*.done
 # benches lead), then the top runs, then the unit runs; a run waits for its
 # build. A build is skipped when its binary is newer than every input.
 declare -a TASKS
-units=$(awk '$1 == "unit" {print "tests/unit/" $2 "/tb_" $2 ".sv"}' "$LIST" | sort -u |
-        xargs -r ls -S | sed 's|tests/unit/\([^/]*\)/.*|\1|')
+units=$(awk '$1 == "unit" {print "tests/oxbow_monitor/unit/" $2 "/tb_" $2 ".sv"}' "$LIST" | sort -u |
+        xargs -r ls -S | sed 's|tests/oxbow_monitor/unit/\([^/]*\)/.*|\1|')
 TASKS+=("build top")
 for unit in $units; do TASKS+=("build $unit"); done
 for pass_scope in top unit; do
@@ -46,7 +46,7 @@ for pass_scope in top unit; do
     [[ -z "$scope" || "$scope" == \#* ]] && continue
     [[ "$scope" == unit || "$scope" == top ]] || fail "$LIST: unknown scope '$scope'"
     [ -n "$seed" ] || fail "$LIST: '$scope $test' has no seed"
-    [ "$scope" = top ] || [ -f "tests/unit/$test/tb_$test.sv" ] || fail "$LIST: no unit bench '$test'"
+    [ "$scope" = top ] || [ -f "tests/oxbow_monitor/unit/$test/tb_$test.sv" ] || fail "$LIST: no unit bench '$test'"
     [ "$scope" = "$pass_scope" ] && TASKS+=("run $scope $test $seedname $seed $extra")
   done < "$LIST"
 done
@@ -54,15 +54,15 @@ done
 build() {
   local name=$1 bdir="$BUILD/$1" srcs top inputs
   if [ "$name" = top ]; then
-    srcs=(tests/top/*.sv tests/model/*.c -CFLAGS -Itests/model -CFLAGS -I../../../tests/model -LDFLAGS -lm)
-    top=tb_top; inputs="rtl tests/top tests/model"
+    srcs=(tests/oxbow_monitor/top/*.sv tests/oxbow_monitor/model/*.c -CFLAGS -Itests/oxbow_monitor/model -CFLAGS -I../../../tests/oxbow_monitor/model -LDFLAGS -lm)
+    top=tb_top; inputs="rtl tests/oxbow_monitor/top tests/oxbow_monitor/model"
   else
-    srcs=(tests/unit/common/*.sv tests/unit/$name/*.sv $(ls tests/unit/$name/*.c tests/unit/$name/*.cpp 2>/dev/null))
-    top=tb_$name; inputs="rtl tests/unit/common tests/unit/$name"
+    srcs=(tests/oxbow_monitor/unit/common/*.sv tests/oxbow_monitor/unit/$name/*.sv $(ls tests/oxbow_monitor/unit/$name/*.c tests/oxbow_monitor/unit/$name/*.cpp 2>/dev/null))
+    top=tb_$name; inputs="rtl tests/oxbow_monitor/unit/common tests/oxbow_monitor/unit/$name"
   fi
   if [ ! -x "$bdir/V$top" ] || [ -n "$(find $inputs tests/coverage/run_coverage.sh -newer "$bdir/V$top" -type f | head -1)" ]; then
     rm -f "$bdir/V$top"
-    "$VERILATOR" "${VFLAGS[@]}" -f rtl/oxbow.f "${srcs[@]}" --top-module "$top" -Mdir "$bdir" \
+    "$VERILATOR" "${VFLAGS[@]}" -f rtl/oxbow_monitor.f "${srcs[@]}" --top-module "$top" -Mdir "$bdir" \
       >"$BUILD/logs/build_$name.log" 2>&1 || { echo 1 >"$BUILD/logs/build_$name.rc"; return; }
   fi
   echo 0 >"$BUILD/logs/build_$name.rc"
@@ -112,8 +112,8 @@ echo "coverage runs: $pass passed, $failed failed"
 report_rc=1
 if ls "$BUILD"/dat/*.dat >/dev/null 2>&1 &&
    "$VERILATOR_COVERAGE" --write "$BUILD/merged.dat" "$BUILD"/dat/*.dat >"$BUILD/logs/merge.log" 2>&1; then
-  python3 tests/coverage/cov_report.py "$BUILD/merged.dat" tests/coverage/waivers.txt \
-    tests/coverage/cover_points.txt "$BUILD/rtl.dat" "$VERILATOR_COVERAGE"
+  python3 tests/coverage/cov_report.py "$BUILD/merged.dat" tests/cases/oxbow_monitor/coverage_waivers.txt \
+    tests/cases/oxbow_monitor/cover_points.txt "$BUILD/rtl.dat" "$VERILATOR_COVERAGE"
   report_rc=$?
   # Annotated sources of rtl/ for reading: build/coverage/annotate
   "$VERILATOR_COVERAGE" --annotate "$BUILD/annotate" --annotate-min 1 "$BUILD/rtl.dat" \

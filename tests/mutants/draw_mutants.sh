@@ -114,7 +114,7 @@ PY
 
 cand=$(mktemp)
 trap 'rm -f "$cand"' EXIT
-files=$(ls rtl/oxbow_*.sv | grep -v 'rtl/oxbow_pkg.sv')
+files=$(ls rtl/oxbow_*.sv | grep -v 'rtl/oxbow_monitor/oxbow_monitor_pkg.sv')
 list_candidates $files >"$cand"
 # --list prints every candidate with its class, to review the classing
 if [ "${1:-}" = "--list" ]; then cat "$cand"; exit 0; fi

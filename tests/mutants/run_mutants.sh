@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Runs the deliberate test bugs of tests/mutants/mutants.tsv, each on a copy of
+# Runs the deliberate test bugs of tests/cases/oxbow_monitor/mutants.tsv, each on a copy of
 # rtl/ against the test its row names, after that test has passed unmutated.
 # Prints one line per mutant and 'N killed, N survived, N errors'.
 set -u
 cd "$(dirname "$0")/../.."
 ROOT=$PWD
-TABLE=${MUTANT_TABLE:-tests/mutants/mutants.tsv}
-OUT=build/mutants
+TABLE=${MUTANT_TABLE:-tests/cases/oxbow_monitor/mutants.tsv}
+OUT=build/oxbow_monitor/mutants
 JOBS=${MUTANT_JOBS:-2}
 RUN_LIMIT=${MUTANT_RUN_LIMIT:-300}     # wall-clock seconds per test run
 BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-600} # wall-clock seconds per build
@@ -30,8 +30,8 @@ resolve_test() {
   local name=$1 kind rest tname sname list key found
   kind=${name%%_*}; rest=${name#*_}; tname=${rest%_*}; sname=${rest##*_}
   case $kind in
-    unit) list=tests/cases/unit.list; key=$tname ;;
-    top) list=tests/cases/top.list; key=top ;;
+    unit) list=tests/cases/oxbow_monitor/unit.list; key=$tname ;;
+    top) list=tests/cases/oxbow_monitor/top.list; key=top ;;
     *) return 1 ;;
   esac
   found=$(awk -v t="$tname" -v s="$sname" '$1 == t && $2 == s { $1 = ""; $2 = ""; print; exit }' "$list")
@@ -60,13 +60,13 @@ build_in() {
   fi
   local srcs=()
   if [ "$key" = top ]; then
-    srcs=("$ROOT"/tests/top/*.sv "$ROOT"/tests/model/*.c -CFLAGS "-I$ROOT/tests/model" -LDFLAGS -lm
+    srcs=("$ROOT"/tests/oxbow_monitor/top/*.sv "$ROOT"/tests/oxbow_monitor/model/*.c -CFLAGS "-I$ROOT/tests/oxbow_monitor/model" -LDFLAGS -lm
           --top-module tb_top)
   else
-    srcs=("$ROOT"/tests/unit/common/*.sv "$ROOT"/tests/unit/"$key"/*.sv $(ls "$ROOT"/tests/unit/"$key"/*.c "$ROOT"/tests/unit/"$key"/*.cpp 2>/dev/null)
+    srcs=("$ROOT"/tests/oxbow_monitor/unit/common/*.sv "$ROOT"/tests/oxbow_monitor/unit/"$key"/*.sv $(ls "$ROOT"/tests/oxbow_monitor/unit/"$key"/*.c "$ROOT"/tests/oxbow_monitor/unit/"$key"/*.cpp 2>/dev/null)
           --top-module "tb_$key")
   fi
-  (cd "$dir" && timeout "$BUILD_LIMIT" "$VERILATOR" "${VFLAGS[@]}" -j 1 -f rtl/oxbow.f "${srcs[@]}" \
+  (cd "$dir" && timeout "$BUILD_LIMIT" "$VERILATOR" "${VFLAGS[@]}" -j 1 -f rtl/oxbow_monitor.f "${srcs[@]}" \
     "${reuse[@]}" -Mdir obj) >"$dir/build.log" 2>&1
 }
 
@@ -137,7 +137,7 @@ while IFS=$'\t' read -r id file line class fault old new test expect reason; do
   R_TEST[$id]=$test; R_EXPECT[$id]=$expect; R_REASON[$id]=$reason
   if [ "$expect" != EQUIVALENT ]; then
     if ! resolved=$(resolve_test "$test"); then
-      echo "ERROR $id: test $test not in tests/cases/*.list"; bad_rows=$((bad_rows + 1)); continue
+      echo "ERROR $id: test $test not in tests/cases/oxbow_monitor/*.list"; bad_rows=$((bad_rows + 1)); continue
     fi
     R_KEY[$id]=${resolved%% *}; R_ARGS[$id]=${resolved#* }
   fi

@@ -1,0 +1,476 @@
+// oxbow_frame_sched: sync detection, frame start (accept, ignore early,
+// free-run), frame counter and the timebase of slots and steps. The only
+// counter of time in the block.
+module oxbow_frame_sched
+  import oxbow_monitor_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        sync_i,          // asynchronous servo sync pulse
+    input  logic                        enable_i,        // CTRL.ENABLE, acts at once
+    input  logic         [PERIOD_W-1:0] frame_period_i,  // active FRAME_PERIOD
+    output timebase_t                   tb_o,
+    output frame_state_t                frame_o,
+    output logic                        sync_early_o,    // one-cycle event
+    output logic                        sync_missing_o   // one-cycle event
+);
+
+  `include "oxbow_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // Frame time of the sample edge. A sync seen by the edge detector now was
+  // first sampled SYNC_LAT - 1 edges ago, so the frame logic keeps a lagged
+  // frame time: in the cycle before edge n it holds t(n - SYNC_LAT), the
+  // frame time of the edge that sampled the sync under decision. Acceptance
+  // and the free-run deadline compare the same value, so a sync at the
+  // deadline edge wins by priority. The counter is as wide as FRAME_PERIOD
+  // and saturates, so it never wraps into a false deadline.
+  // ---------------------------------------------------------------------------
+  localparam logic [PERIOD_W-1:0] SAMPLE_T_MAX = '1;
+  localparam logic [PERIOD_W-1:0] BUSY_T = PERIOD_W'(FRAME_BUSY);
+  // after the act edge (t = SYNC_LAT) of a new frame: sample edge t = 1
+  localparam logic [PERIOD_W-1:0] SAMPLE_T_NEW = PERIOD_W'(SYNC_LAT - 1);
+  // after t = T_FRAME_START of the virtual frame that leaves reset or STOPPED
+  localparam logic [PERIOD_W-1:0] SAMPLE_T_VIRTUAL = PERIOD_W'(T_FRAME_START - 1);
+  // the timebase is one edge ahead of its edge and the lagged time SYNC_LAT
+  // behind: slot 0 is loaded when the lagged time is SYNC_OFS - T_FRAME_START
+  localparam logic [PERIOD_W-1:0] SAMPLE_T_SLOT0 = PERIOD_W'(SYNC_OFS - T_FRAME_START);
+
+  // Timebase positions, one edge before the event (the timebase leads)
+  localparam logic [SLOT_CYC_W-1:0] CYC_LAST = SLOT_CYC_W'(SLOT_CYC - 1);
+  localparam logic [SLOT_CYC_W-1:0] CYC_PRE_STEP = SLOT_CYC_W'(C_FIRST_STEP - 1);
+  localparam logic [SLOT_CYC_W-1:0] CYC_PRE_DISCONNECT = SLOT_CYC_W'(C_DISCONNECT - 1);
+  localparam logic [SLOT_CYC_W-1:0] CYC_PRE_PUSH_OFS = SLOT_CYC_W'(C_PUSH_OFS - 1);
+  localparam logic [SLOT_CYC_W-1:0] CYC_PRE_PUSH_DLY = SLOT_CYC_W'(C_PUSH_DLY - 1);
+  localparam logic [SLOT_CYC_W-1:0] CYC_PRE_TRIM_UPD = SLOT_CYC_W'(C_TRIM_UPD - 1);
+  localparam logic [STEP_CYC_W-1:0] STEP_CYC_LAST = STEP_CYC_W'(STEP_CYC - 1);
+  localparam logic [STEP_IDX_W-1:0] STEP_IDX_LAST = STEP_IDX_W'(STEPS - 1);
+  localparam logic [CH_W-1:0] SLOT_IDX_LAST = CH_W'(NUM_CH - 1);
+
+  // ---------------------------------------------------------------------------
+  // Sync synchronizer and rising-edge detector
+  // ---------------------------------------------------------------------------
+  logic sync_level;
+  logic sync_prev_q;
+  logic sync_rise;
+
+  oxbow_sync_cell u_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (sync_i),
+      .q_o   (sync_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_prev_q <= 1'b0;
+    end else begin
+      sync_prev_q <= sync_level;
+    end
+  end
+
+  assign sync_rise = sync_level && !sync_prev_q;
+
+  // ---------------------------------------------------------------------------
+  // Frame control
+  // ---------------------------------------------------------------------------
+  logic [PERIOD_W-1:0] sample_t_d;
+  logic [PERIOD_W-1:0] sample_t_q;
+  logic real_frame_d;  // the lagged time belongs to a real (not virtual) frame
+  logic real_frame_q;
+  logic no_ref_d;  // no time reference: out of reset or STOPPED, not counting
+  logic no_ref_q;
+  logic free_pend_d;  // the frame being started is a free-running one
+  logic free_pend_q;
+  logic sync_missing_d;
+  logic sync_missing_q;
+  logic busy_d;
+  logic busy_q;
+  logic free_run_d;
+  logic free_run_q;
+  logic stopped_d;
+  logic stopped_q;
+  logic [FRAME_NUM_W-1:0] frame_num_d;
+  logic [FRAME_NUM_W-1:0] frame_num_q;
+
+  logic [PERIOD_W-1:0] period_clamped;
+  logic sample_busy;
+  logic deadline;
+  logic accept_sync;
+  logic start_free;
+  logic start_frame;
+  logic start_virtual;
+  logic slot0_start;
+
+  timebase_t tb_d;
+  timebase_t tb_q;
+
+  // P = max(FRAME_PERIOD, FRAME_BUSY)
+  assign period_clamped = (frame_period_i > BUSY_T) ? frame_period_i : BUSY_T;
+
+  // The sample edge of the sync seen now lay in a busy window
+  assign sample_busy = real_frame_q && (sample_t_q < BUSY_T);
+  // Greater-or-equal: a period shortened while waiting starts the frame at
+  // once instead of waiting for a wrap
+  assign deadline = !no_ref_q && (sample_t_q >= period_clamped);
+
+  assign accept_sync = sync_rise && !sample_busy && enable_i;
+  assign start_free = deadline && enable_i && !accept_sync;
+  assign start_frame = accept_sync || start_free;
+  assign start_virtual = no_ref_q && enable_i && !accept_sync;
+  assign slot0_start = real_frame_q && !no_ref_q && (sample_t_q == SAMPLE_T_SLOT0);
+
+  always_comb begin
+    sample_t_d   = sample_t_q;
+    real_frame_d = real_frame_q;
+    free_pend_d  = free_pend_q;
+    if (start_frame) begin
+      sample_t_d   = SAMPLE_T_NEW;
+      real_frame_d = 1'b1;
+      free_pend_d  = start_free;
+    end else if (start_virtual) begin
+      sample_t_d   = SAMPLE_T_VIRTUAL;
+      real_frame_d = 1'b0;
+    end else if (!no_ref_q && (sample_t_q != SAMPLE_T_MAX)) begin
+      sample_t_d = sample_t_q + PERIOD_W'(1);
+    end
+  end
+
+  // RUNNING: from the frame-start edge (t = T_FRAME_START) to the edge
+  // t = FRAME_BUSY + SYNC_LAT, the end of the busy window as seen here
+  always_comb begin
+    if (tb_q.frame_start) begin
+      busy_d = 1'b1;
+    end else if (sample_t_q == BUSY_T) begin
+      busy_d = 1'b0;
+    end else begin
+      busy_d = busy_q;
+    end
+  end
+
+  // Clearing ENABLE stops at once when idle; a busy frame completes first
+  assign stopped_d = !enable_i && !busy_d;
+  assign no_ref_d = stopped_d;
+  assign sync_missing_d = start_free;
+
+  // FREE_RUN and the frame number change only at frame-start edges; FREE_RUN
+  // keeps describing the last frame through WAIT and STOPPED
+  always_comb begin
+    free_run_d  = free_run_q;
+    frame_num_d = frame_num_q;
+    if (tb_q.frame_start) begin
+      free_run_d  = free_pend_q;
+      frame_num_d = frame_num_q + FRAME_NUM_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Timebase: each field is the value for the coming edge, built from the
+  // value for this edge with short counters, so every strobe is a flop
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    tb_d = '0;
+    tb_d.phase = PH_IDLE;
+    tb_d.frame_start = start_frame;
+    if (tb_q.in_slot && (tb_q.slot_cyc == CYC_LAST)) begin
+      if (tb_q.slot_idx != SLOT_IDX_LAST) begin
+        tb_d.in_slot = 1'b1;
+        tb_d.phase = PH_CONNECT;
+        tb_d.slot_idx = tb_q.slot_idx + CH_W'(1);
+        tb_d.connect = 1'b1;
+      end
+    end else if (tb_q.in_slot) begin
+      tb_d.in_slot = 1'b1;
+      tb_d.phase = tb_q.phase;
+      tb_d.slot_idx = tb_q.slot_idx;
+      tb_d.slot_cyc = tb_q.slot_cyc + SLOT_CYC_W'(1);
+      if (tb_q.slot_cyc == CYC_PRE_STEP) begin
+        tb_d.phase = PH_SEARCH;
+        tb_d.step_start = 1'b1;
+      end else if (tb_q.slot_cyc == CYC_PRE_DISCONNECT) begin
+        tb_d.phase = PH_REPORT;
+        tb_d.disconnect = 1'b1;
+      end else if (tb_q.phase == PH_SEARCH) begin
+        if (tb_q.step_cyc == STEP_CYC_LAST) begin
+          tb_d.step_start = 1'b1;
+          tb_d.step_idx   = tb_q.step_idx + STEP_IDX_W'(1);
+        end else begin
+          tb_d.step_idx = tb_q.step_idx;
+          tb_d.step_cyc = tb_q.step_cyc + STEP_CYC_W'(1);
+        end
+      end
+      tb_d.push_ofs = (tb_q.slot_cyc == CYC_PRE_PUSH_OFS);
+      tb_d.push_dly = (tb_q.slot_cyc == CYC_PRE_PUSH_DLY);
+      tb_d.trim_upd = (tb_q.slot_cyc == CYC_PRE_TRIM_UPD);
+    end else if (slot0_start) begin
+      tb_d.in_slot = 1'b1;
+      tb_d.phase   = PH_CONNECT;
+      tb_d.connect = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_t_q <= '0;
+      real_frame_q <= 1'b0;
+      no_ref_q <= 1'b1;
+      free_pend_q <= 1'b0;
+      sync_missing_q <= 1'b0;
+      busy_q <= 1'b0;
+      free_run_q <= 1'b0;
+      stopped_q <= 1'b0;
+      frame_num_q <= '0;
+      tb_q <= '0;
+    end else begin
+      sample_t_q <= sample_t_d;
+      real_frame_q <= real_frame_d;
+      no_ref_q <= no_ref_d;
+      free_pend_q <= free_pend_d;
+      sync_missing_q <= sync_missing_d;
+      busy_q <= busy_d;
+      free_run_q <= free_run_d;
+      stopped_q <= stopped_d;
+      frame_num_q <= frame_num_d;
+      tb_q <= tb_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign tb_o = tb_q;
+  assign frame_o = '{
+          busy: busy_q,
+          free_run: free_run_q,
+          stopped: stopped_q,
+          frame_num: frame_num_q
+      };
+  // Set in the status register at the act edge t_s + SYNC_LAT; both terms
+  // are flops, so the pulse is short and glitch-free at the next edge
+  assign sync_early_o = sync_rise && sample_busy;
+  assign sync_missing_o = sync_missing_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `OXB_ASSERT(a_slot_idx_range, int'(tb_o.slot_idx) < int'(NUM_CH), clk_i, rst_ni)
+  `OXB_ASSERT(a_slot_cyc_range, int'(tb_o.slot_cyc) < int'(SLOT_CYC), clk_i, rst_ni)
+  `OXB_ASSERT(a_step_idx_range, int'(tb_o.step_idx) < int'(STEPS), clk_i, rst_ni)
+  `OXB_ASSERT(a_step_cyc_range, int'(tb_o.step_cyc) < int'(STEP_CYC), clk_i, rst_ni)
+  `OXB_ASSERT_NEXT(a_slot_cyc_advance, tb_o.in_slot && (tb_o.slot_cyc != CYC_LAST),
+                   tb_o.in_slot && (tb_o.slot_cyc == $past(tb_o.slot_cyc) + SLOT_CYC_W'(1)), clk_i,
+                   rst_ni)
+  `OXB_ASSERT_NEXT(a_slot_cyc_wrap, tb_o.in_slot && (tb_o.slot_cyc == CYC_LAST),
+                   !tb_o.in_slot || (tb_o.slot_cyc == '0), clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_connect_at_c0, tb_o.connect, tb_o.in_slot && (tb_o.slot_cyc == '0), clk_i,
+                   rst_ni)
+  `OXB_ASSERT_IMPL(a_c0_is_connect, tb_o.in_slot && (tb_o.slot_cyc == '0), tb_o.connect, clk_i,
+                   rst_ni)
+  `OXB_ASSERT_IMPL(
+      a_idle_outside_slot, !tb_o.in_slot,
+      (tb_o.phase == PH_IDLE) && !(tb_o.connect || tb_o.step_start || tb_o.disconnect || tb_o.push_ofs || tb_o.push_dly || tb_o.trim_upd),
+      clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_phase_in_slot, tb_o.in_slot, tb_o.phase != PH_IDLE, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_step_start_in_search, tb_o.step_start,
+                   (tb_o.phase == PH_SEARCH) && (tb_o.step_cyc == '0), clk_i, rst_ni)
+  // The last step ends exactly at the disconnect
+  `OXB_ASSERT_IMPL(a_last_step_position, tb_o.step_start && (tb_o.step_idx == STEP_IDX_LAST),
+                   tb_o.slot_cyc == SLOT_CYC_W'(C_DISCONNECT - STEP_CYC), clk_i, rst_ni)
+  // A frame only starts after the previous frame's slots have all ended
+  `OXB_ASSERT_IMPL(a_start_when_idle, start_frame, !tb_q.in_slot && !sample_busy, clk_i, rst_ni)
+  `OXB_ASSERT_ONEHOT0(a_state_exclusive, {frame_o.busy, frame_o.stopped}, clk_i, rst_ni)
+  `OXB_ASSERT_NEXT(a_free_run_at_frame_start, !tb_o.frame_start, $stable(frame_o.free_run), clk_i,
+                   rst_ni)
+  `OXB_ASSERT_KNOWN(a_tb_known, tb_o, clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_frame_known, frame_o, clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_sync_early_known, sync_early_o, clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_sync_missing_known, sync_missing_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Checker-only history for the constant slot length: edges since the last
+  // connect strobe, and whether one was seen in the current frame
+  localparam int unsigned SINCE_W = SLOT_CYC_W + 1;
+  localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
+  logic [SINCE_W-1:0] since_connect_q;
+  logic connect_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_connect_q <= '0;
+      connect_seen_q  <= 1'b0;
+    end else begin
+      if (tb_q.connect) begin
+        since_connect_q <= SINCE_W'(1);
+      end else if (since_connect_q != SINCE_MAX) begin
+        since_connect_q <= since_connect_q + SINCE_W'(1);
+      end
+      if (tb_q.frame_start) begin
+        connect_seen_q <= 1'b0;
+      end else if (tb_q.connect) begin
+        connect_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  `OXB_ASSERT_IMPL(a_connect_spacing, tb_o.connect && connect_seen_q,
+                   since_connect_q == SINCE_W'(SLOT_CYC), clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_disconnect_after_connect, tb_o.disconnect,
+                   connect_seen_q && (since_connect_q == SINCE_W'(C_DISCONNECT)), clk_i, rst_ni)
+
+  // Checker-only reference model of frame start (spec 4.3), the same as the
+  // formal harness's: sync_i as sampled at the last three edges, the frame
+  // time of the last edge, and whether a real or virtual frame is counting.
+  // A sync sampled at edge s is decided at s + SYNC_LAT from the frame time
+  // of s; a free-running frame's reference edge is the first edge whose
+  // frame time reaches P; leaving reset or STOPPED with ENABLE set starts a
+  // virtual frame at t = T_FRAME_START.
+  localparam int unsigned CHK_T_W = PERIOD_W + 1;
+  localparam logic [CHK_T_W-1:0] CHK_T_MAX = '1;
+  localparam logic [CHK_T_W-1:0] CHK_T_ONE = CHK_T_W'(1);
+  localparam logic [CHK_T_W-1:0] CHK_T_ACT = CHK_T_W'(SYNC_LAT);
+  localparam logic [CHK_T_W-1:0] CHK_T_START = CHK_T_W'(T_FRAME_START);
+  localparam logic [CHK_T_W-1:0] CHK_T_SLOT0 = CHK_T_W'(SYNC_OFS);
+  localparam logic [CHK_T_W-1:0] CHK_T_BUSY = CHK_T_W'(FRAME_BUSY);
+  localparam logic [CHK_T_W-1:0] CHK_T_BUSY_LAST = CHK_T_W'(FRAME_BUSY + SYNC_LAT - 1);
+  localparam logic [PERIOD_W-1:0] CHK_P_BUSY = PERIOD_W'(FRAME_BUSY);
+  localparam int unsigned CHK_CNT_W = CH_W + 1;
+  localparam logic [CHK_CNT_W-1:0] CHK_CNT_ALL = CHK_CNT_W'(NUM_CH);
+  localparam logic [CHK_CNT_W-1:0] CHK_CNT_MAX = '1;
+
+  logic [2:0] chk_sync_hist_q;
+  logic [CHK_T_W-1:0] chk_t_q;
+  logic chk_valid_q;
+  logic chk_real_q;
+  logic chk_act_q;
+  logic chk_act_free_q;
+  logic chk_free_run_q;
+  logic chk_stopped_q;
+  logic chk_seen_q;
+  logic chk_rise;
+  logic [CHK_T_W-1:0] chk_sample_t;
+  logic chk_sample_busy;
+  logic [PERIOD_W-1:0] chk_period;
+  logic chk_deadline;
+  logic chk_accept;
+  logic chk_start_free;
+  logic chk_start;
+  logic chk_virtual;
+  logic [CHK_T_W-1:0] chk_t_d;
+  logic chk_real_d;
+  logic chk_busy_d;
+  logic chk_valid_d;
+  logic chk_busy;
+
+  assign chk_rise = chk_sync_hist_q[1] && !chk_sync_hist_q[2];
+  assign chk_sample_t = chk_t_q - CHK_T_ONE;
+  assign chk_sample_busy = chk_valid_q && chk_real_q && (chk_sample_t < CHK_T_BUSY);
+  assign chk_period = (frame_period_i > CHK_P_BUSY) ? frame_period_i : CHK_P_BUSY;
+  assign chk_deadline = chk_valid_q && (chk_sample_t >= CHK_T_W'(chk_period));
+  assign chk_accept = chk_rise && enable_i && !chk_sample_busy;
+  assign chk_start_free = chk_deadline && enable_i && !chk_accept;
+  assign chk_start = chk_accept || chk_start_free;
+  assign chk_virtual = !chk_valid_q && enable_i && !chk_accept;
+
+  always_comb begin
+    chk_t_d    = chk_t_q;
+    chk_real_d = chk_real_q;
+    if (chk_start) begin
+      chk_t_d    = CHK_T_ACT;
+      chk_real_d = 1'b1;
+    end else if (chk_virtual) begin
+      chk_t_d    = CHK_T_START;
+      chk_real_d = 1'b0;
+    end else if (chk_valid_q && (chk_t_q != CHK_T_MAX)) begin
+      chk_t_d = chk_t_q + CHK_T_ONE;
+    end
+  end
+
+  assign chk_busy_d = chk_real_d && (chk_t_d >= CHK_T_START) && (chk_t_d <= CHK_T_BUSY_LAST);
+  assign chk_valid_d = enable_i || chk_busy_d;
+  assign chk_busy = chk_real_q && (chk_t_q >= CHK_T_START) && (chk_t_q <= CHK_T_BUSY_LAST);
+
+  // Slot history: connect and disconnect edges, edges since the last connect
+  // and connects of the current frame, as seen on the registered strobes
+  logic chk_strobe_q;
+  logic chk_disconnect_q;
+  logic [SINCE_W-1:0] chk_age_q;
+  logic [CHK_CNT_W-1:0] chk_cnt_q;
+  logic chk_slot_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_sync_hist_q <= '0;
+      chk_t_q <= '0;
+      chk_valid_q <= 1'b0;
+      chk_real_q <= 1'b0;
+      chk_act_q <= 1'b0;
+      chk_act_free_q <= 1'b0;
+      chk_free_run_q <= 1'b0;
+      chk_stopped_q <= 1'b0;
+      chk_seen_q <= 1'b0;
+      chk_strobe_q <= 1'b0;
+      chk_disconnect_q <= 1'b0;
+      chk_age_q <= SINCE_MAX;
+      chk_cnt_q <= '0;
+    end else begin
+      chk_sync_hist_q <= {chk_sync_hist_q[1:0], sync_i};
+      chk_t_q <= chk_t_d;
+      chk_valid_q <= chk_valid_d;
+      chk_real_q <= chk_real_d;
+      chk_stopped_q <= !chk_valid_d;
+      chk_act_q <= chk_start;
+      if (chk_start) begin
+        chk_act_free_q <= chk_start_free;
+      end
+      if (chk_act_q) begin
+        chk_free_run_q <= chk_act_free_q;
+        chk_seen_q <= 1'b1;
+      end
+      chk_strobe_q <= tb_q.connect;
+      chk_disconnect_q <= tb_q.disconnect;
+      if (chk_strobe_q) begin
+        chk_age_q <= SINCE_W'(1);
+      end else if (chk_age_q != SINCE_MAX) begin
+        chk_age_q <= chk_age_q + SINCE_W'(1);
+      end
+      if (chk_act_q) begin
+        chk_cnt_q <= '0;
+      end else if (chk_strobe_q && (chk_cnt_q != CHK_CNT_MAX)) begin
+        chk_cnt_q <= chk_cnt_q + CHK_CNT_W'(1);
+      end
+    end
+  end
+
+  // Slot 0 at t = SYNC_OFS, every further slot SLOT_CYC after the one before
+  assign chk_slot_due = chk_real_q && (((chk_cnt_q == '0) && (chk_t_q == CHK_T_SLOT0))
+                                       || ((chk_cnt_q != '0) && (chk_cnt_q < CHK_CNT_ALL)
+                                           && (chk_age_q == SINCE_W'(SLOT_CYC))));
+
+  // Frame start and frame flags as the model gives them (a sync's sample edge
+  // or the free-run deadline is the reference edge, T_FRAME_START before)
+  `OXB_ASSERT(a_frame_start_ref, tb_q.frame_start == chk_act_q, clk_i, rst_ni)
+  `OXB_ASSERT(a_busy_ref, frame_o.busy == chk_busy, clk_i, rst_ni)
+  `OXB_ASSERT(a_stopped_ref, frame_o.stopped == chk_stopped_q, clk_i, rst_ni)
+  `OXB_ASSERT(a_free_run_ref, frame_o.free_run == chk_free_run_q, clk_i, rst_ni)
+  `OXB_ASSERT(a_sync_missing_ref, sync_missing_o == (chk_act_q && chk_act_free_q), clk_i, rst_ni)
+  `OXB_ASSERT(a_sync_early_ref, sync_early_o == (chk_rise && chk_sample_busy), clk_i, rst_ni)
+  // Constant slot length against the model's frame time
+  `OXB_ASSERT_IMPL(a_slots_per_frame, chk_strobe_q, chk_cnt_q < CHK_CNT_ALL, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_slot0_offset, chk_strobe_q && (chk_cnt_q == '0),
+                   chk_real_q && (chk_t_q == CHK_T_SLOT0), clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_slot_spacing, chk_strobe_q && (chk_cnt_q != '0),
+                   chk_age_q == SINCE_W'(SLOT_CYC), clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_slot_present, chk_slot_due, chk_strobe_q, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_frame_complete, tb_q.frame_start && chk_seen_q, chk_cnt_q == CHK_CNT_ALL,
+                   clk_i, rst_ni)
+  `OXB_ASSERT(a_disconnect_offset, chk_disconnect_q == (chk_age_q == SINCE_W'(C_DISCONNECT)),
+              clk_i, rst_ni)
+
+  `OXB_COVER(c_sync_accept, accept_sync, clk_i, rst_ni)
+  `OXB_COVER(c_sync_early, sync_early_o, clk_i, rst_ni)
+  `OXB_COVER(c_sync_missing, start_free, clk_i, rst_ni)
+  `OXB_COVER(c_sync_at_deadline, accept_sync && deadline, clk_i, rst_ni)
+  `OXB_COVER(c_stopped, frame_o.stopped, clk_i, rst_ni)
+`endif
+
+endmodule

@@ -9,24 +9,29 @@ code), updates the channel's trim and spare request, and sends one 64-bit
 Avalon-ST record per measurement. Configuration arrives over Avalon-MM into
 shadow registers that act at the next frame.
 
-The specification is [doc/spec.rst](doc/spec.rst): ports, timing to the cycle,
+The specification is [doc/oxbow_monitor.rst](doc/oxbow_monitor.rst): ports, timing to the cycle,
 search and outcome rules, delay decode, record layout, register map, reset,
 assertions and the test plan.
 
 ## Layout
 
+The repository holds a family of blocks for one user; each block is usable
+alone, with its own file list, package, specification, tests and flow
+settings. `make <target>` runs every block, `make <target> BLOCK=<block>` one.
+
 | path | contents |
 |---|---|
-| `rtl/` | the design; `rtl/oxbow.f` is the file list, `oxbow_pkg.sv` holds the parameters and types, `oxbow_assert.svh` the assertion macros |
-| `doc/spec.rst` | block specification |
+| `rtl/<block>.f`, `rtl/<block>/` | a block's file list, package and units |
+| `rtl/common/` | shared wrappers (synchronizer, reset synchronizer, flop RAM) and the assertion macros `oxbow_assert.svh` |
+| `doc/<block>.rst` | a block's specification |
 | `lint/verilator.vlt` | every lint waiver, each with its reason |
-| `flow/` | elaboration script, OpenROAD flow settings and constraints for IHP SG13G2, release checks |
-| `formal/` | SymbiYosys proof harnesses |
-| `tests/unit/<unit>/` | one self-checking testbench per unit |
-| `tests/top/`, `tests/model/` | top-level testbench and the C reference model (plant and expected outputs) over DPI-C |
-| `tests/cases/` | test lists with named seeds, coverage list, known failures |
-| `tests/coverage/`, `tests/mutants/` | coverage report and the deliberate-test-bug (mutant) runner |
-| `tests/gl/` | gate-level reset testbench for the synthesized netlist |
+| `flow/<block>/` | OpenROAD flow settings and constraints for IHP SG13G2; `flow/*.sh` the release checks |
+| `formal/<block>/` | SymbiYosys proof harnesses |
+| `tests/<block>/unit/<unit>/` | one self-checking testbench per unit |
+| `tests/<block>/top/`, `tests/<block>/model/` | top-level testbench and the C reference model over DPI-C |
+| `tests/cases/<block>/` | test lists with named seeds, configurations, coverage list, cover points, mutant table, known failures |
+| `tests/run_tests.sh`, `tests/coverage/`, `tests/mutants/` | test runner, coverage report and the deliberate-test-bug (mutant) runner |
+| `tests/oxbow_monitor/gl/` | gate-level reset testbench for the synthesized netlist |
 
 Units: `oxbow_frame_sched` (sync, frames, the only time base), `oxbow_afe_switch`
 (one-hot SW1/SW2 drive, monitor enables, slot strobe), `oxbow_offset_search`
@@ -49,7 +54,7 @@ CI runs `bash .ci/run`, which checks the tools and runs, in order:
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall --lint-only` and slang on the whole design, Verible format check of every SystemVerilog file |
-| `make test` | every unit and top-level test of `tests/cases/unit.list` and `tests/cases/top.list` (`bash tests/run_tests.sh`); ends with `N passed, N failed` |
+| `make test` | every unit and top-level test of `tests/cases/oxbow_monitor/unit.list` and `tests/cases/oxbow_monitor/top.list` (`bash tests/run_tests.sh`); ends with `N passed, N failed` |
 | `make elab` | Yosys (read_slang) reads the design; fails on a latch, a combinational loop, an undriven or multiply driven net |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points; fails under 90 % or on an unhit point |
 | `make formal` | SymbiYosys proofs; fails on anything but a proof |
@@ -94,7 +99,7 @@ readout records of the search tests come from a plant that drives random
 codes, so most of them are BUBBLE by design.
 
 Release flow (outside CI), run once on a copy of this tree with the stock
-OpenROAD flow on IHP SG13G2, constraints `flow/constraint.sdc` (20 ns clock,
+OpenROAD flow on IHP SG13G2, constraints `flow/oxbow_monitor/constraint.sdc` (20 ns clock,
 input and output delays of 6 ns on every port):
 
 | check | target | measured (the `make pnr` flow, then `flow/pnr_check.sh`) |
@@ -115,7 +120,7 @@ cells, in Verilator.
 ## Known issues
 
 Work may land with these; each is a line and its reason. None is a failing
-test: `tests/cases/known_fail.list` is empty.
+test: `tests/cases/oxbow_monitor/known_fail.list` is empty.
 
 - **Formal: slot length and one-connected proofs rest on k-induction only.**
   abc pdr did not converge on them (slot length: 5 minutes on an earlier
@@ -153,14 +158,14 @@ test: `tests/cases/known_fail.list` is empty.
   that first samples `sync_i`; an asynchronous sync carries the usual one-cycle
   sampling uncertainty (specification, section 4.1).
 - **Hold margin at the fast corner is thin (+0.039 ns)** and needs a hold
-  uncertainty of 0.10 ns where setup uses 0.25 ns (`flow/constraint.sdc` says
+  uncertainty of 0.10 ns where setup uses 0.25 ns (`flow/oxbow_monitor/constraint.sdc` says
   why). With 0.25 ns on hold the routed layout missed fast-corner hold by
   22 ps (56 endpoints) after the flow's hold repair, which works on estimated
   wiring; repairing to a larger margin ran into the flow's buffer limit.
-  `flow/config.mk` sets a hold repair margin of 50 ps.
+  `flow/oxbow_monitor/config.mk` sets a hold repair margin of 50 ps.
 - **Clock-tree fanout.** The routed layout has 141 max-fanout warnings (limit
   8), all on clock-tree leaf buffers driving up to 21 sinks; slew and
   capacitance have none.
-- **`tests/gl/tb_gl_reset.sv` restates a few default figures** (slot length,
-  SYNC_OFS, register values) because Icarus cannot read `oxbow_pkg`; they must
+- **`tests/oxbow_monitor/gl/tb_gl_reset.sv` restates a few default figures** (slot length,
+  SYNC_OFS, register values) because Icarus cannot read `oxbow_monitor_pkg`; they must
   follow a parameter change by hand.
