@@ -1,0 +1,16 @@
+rtl/oxbow_ijtag/oxbow_ijtag_pkg.sv
+rtl/common/oxbow_sync_cell.sv
+rtl/common/oxbow_rst_sync.sv
+rtl/oxbow_ijtag/oxbow_ijtag_xfer.sv
+rtl/oxbow_ijtag/oxbow_ijtag_tap.sv
+rtl/oxbow_ijtag/oxbow_ijtag_sib.sv
+rtl/oxbow_ijtag/oxbow_ijtag_sib_lock.sv
+rtl/oxbow_ijtag/oxbow_ijtag_tdr.sv
+rtl/oxbow_ijtag/oxbow_ijtag_key_lock.sv
+rtl/oxbow_ijtag/oxbow_ijtag_ofs_tdr.sv
+rtl/oxbow_ijtag/oxbow_ijtag_dly_tdr.sv
+rtl/oxbow_ijtag/oxbow_ijtag_mon_tdr.sv
+rtl/oxbow_ijtag/oxbow_ijtag_avmm_bridge.sv
+rtl/oxbow_ijtag/oxbow_ijtag_arbiter.sv
+rtl/oxbow_ijtag/oxbow_ijtag_net.sv
+rtl/oxbow_ijtag/oxbow_ijtag.sv
