@@ -15,7 +15,7 @@ oxbow-monitor block specification
 oxbow-monitor is a time-shared health-monitor engine for up to ``NUM_CH``
 analog front-end (AFE) channels. It runs two embedded instruments per channel
 on a fixed schedule locked to the servo sync pulse: the shared offset-voltage
-instrument (a 10-bit DAC β with sign S, a detector comparator and the switch
+instrument (a DAC_BITS-bit DAC β with sign S, a detector comparator and the switch
 mixers SM1..SM3) and the channel's own SAR-ADC delay monitor (a finish flag
 and a thermometer time-to-digital code). It replaces the embedded processor
 that the reference documents use to run these instruments ("Applying
@@ -54,10 +54,10 @@ The units and what they own:
 =================== ===========================================================
 unit                role
 =================== ===========================================================
-oxbow_monitor_pkg           parameters, derived constants, record and config structs,
-                    enums
-oxbow_frame_sched   sync synchronizer and edge detector, frame accept / ignore
-                    / free-run, frame number, the timebase (only time source)
+oxbow_monitor_pkg   legal maxima, fixed constants, functions of the derived
+                    constants, record and config structs, enums
+oxbow_frame_sched   sync synchronizer and edge detector, frame accept, ignore
+                    or free-run, frame number, the timebase (only time source)
 oxbow_afe_switch    registered one-hot SW1/SW2, delay-monitor enables, slot
                     strobe
 oxbow_offset_search comparator synchronizer, SAR sequencer, decision filter,
@@ -78,44 +78,80 @@ from ``oxbow_frame_sched``. Configuration crosses units as one packed struct,
 2. Parameters and derived constants
 ===================================
 
-The parameters are compile-time constants in ``oxbow_monitor_pkg``; ``oxbow_monitor``
-stops elaboration when one is outside its range.
+The parameters are module parameters of ``oxbow_monitor``, with the defaults
+below. ``oxbow_monitor`` stops elaboration when one is outside its legal range
+and passes each unit the ones it uses, so instances of different
+configurations can sit in one design.
 
-=============== ======= =========== ==========================================
-parameter       default legal range meaning
-=============== ======= =========== ==========================================
-NUM_CH          16      1..16       channels (slots per frame)
-DAC_BITS        10      4..12       offset DAC bits
-SETTLE_CYC      16      16..64      cycles per search step
-SM_SETTINGS     4       1..4        SM settings searched
-TDC_TAPS        8       2..15       delay-line taps
-SYNC_OFS        256     8..4095     sync reference edge to slot 0 connect
-FIFO_DEPTH      32      4..64       result FIFO records, power of two
-=============== ======= =========== ==========================================
+=============== ======= =========== ========================================= ============================
+parameter       default legal range meaning                                   units that take it
+=============== ======= =========== ========================================= ============================
+NUM_CH          16      1..16       channels (slots per frame)                frame_sched, afe_switch,
+                                                                              delay_readout, trim_bank, csr
+DAC_BITS        10      4..12       offset DAC bits                           frame_sched, offset_search,
+                                                                              delay_readout, trim_bank, csr
+SETTLE_CYC      16      16..64      cycles per search step                    frame_sched, offset_search,
+                                                                              delay_readout, csr
+SM_SETTINGS     4       1..4        SM settings searched                      frame_sched, offset_search,
+                                                                              delay_readout, csr
+TDC_TAPS        8       2..15       delay-line taps                           delay_readout, csr
+SYNC_OFS        256     8..4095     sync reference edge to slot 0 connect     frame_sched, csr
+FIFO_DEPTH      32      4..64       result FIFO records, power of two         result_path, csr
+=============== ======= =========== ========================================= ============================
 
-================ ============================================= ===============
-constant         definition                                    default value
-================ ============================================= ===============
-STEP_CYC         SETTLE_CYC                                    16
-STEPS            SM_SETTINGS x 2 x DAC_BITS                    80
-CONNECT_CYC      fixed                                         32
-REPORT_CYC       fixed                                         32
-SLOT_CYC         CONNECT_CYC + STEPS x STEP_CYC + REPORT_CYC   1,344
-FRAME_CYC        NUM_CH x SLOT_CYC                             21,504 (430.08 µs)
-FRAME_BUSY       SYNC_OFS + FRAME_CYC                          21,760
-C_DISCONNECT     CONNECT_CYC + STEPS x STEP_CYC                1,312
-C_PUSH_OFS       C_DISCONNECT + 4 (offset record, trim)        1,316
-C_PUSH_DLY       C_DISCONNECT + 5 (delay record)               1,317
-SYNC_LAT         synchronizer latency                          2
-T_FRAME_START    SYNC_LAT + 1                                  3
-DM_TIMEOUT_MAX   C_DISCONNECT - 2                              1,310
-================ ============================================= ===============
+Each derived constant has one formula, a constant function of
+``oxbow_monitor_pkg`` (``steps``, ``c_disconnect``, ``c_push_ofs``,
+``c_push_dly``, ``slot_cyc``, ``frame_cyc``, ``frame_busy``,
+``dm_timeout_max``, ``trim_limit_rst``, ``floor_code_rst``) that every unit
+evaluates from its parameters. The fixed constants are package constants.
+
+================ ============================================= ================== ========
+constant         definition                                    default value      largest
+================ ============================================= ================== ========
+STEP_CYC         SETTLE_CYC                                    16                 64
+STEPS            SM_SETTINGS x 2 x DAC_BITS                    80                 96
+CONNECT_CYC      fixed                                         32                 32
+REPORT_CYC       fixed                                         32                 32
+SLOT_CYC         CONNECT_CYC + STEPS x STEP_CYC + REPORT_CYC   1,344              6,208
+FRAME_CYC        NUM_CH x SLOT_CYC                             21,504 (430.08 µs) 99,328
+FRAME_BUSY       SYNC_OFS + FRAME_CYC                          21,760             103,423
+C_DISCONNECT     CONNECT_CYC + STEPS x STEP_CYC                1,312              6,176
+C_PUSH_OFS       C_DISCONNECT + 4 (offset record, trim)        1,316              6,180
+C_PUSH_DLY       C_DISCONNECT + 5 (delay record)               1,317              6,181
+SYNC_LAT         synchronizer latency, fixed                   2                  2
+T_FRAME_START    SYNC_LAT + 1                                  3                  3
+DM_TIMEOUT_MAX   C_DISCONNECT - 2                              1,310              6,174
+================ ============================================= ================== ========
+
+The types shared between units are sized to the legal maxima, whatever the
+configuration; bits above the configuration are zero:
+
+=========================== ===== ==============================================
+field                       bits  covers
+=========================== ===== ==============================================
+slot index, record channel  4     NUM_CH <= 16
+slot cycle                  13    SLOT_CYC <= 6,208
+step index                  7     STEPS <= 96
+step cycle                  6     STEP_CYC <= 64
+step setting, step bit      2, 4  SM_SETTINGS <= 4, DAC_BITS <= 12
+β, TRIM_LIMIT, FLOOR_CODE   12    DAC_BITS <= 12
+channel masks               16    NUM_CH <= 16
+SM table                    4 x 3 SM_SETTINGS <= 4
+DM_TIMEOUT                  13    DM_TIMEOUT_MAX <= 6,174
+FRAME_PERIOD, frame time    24    FRAME_BUSY <= 103,423
+decoded taps                4     TDC_TAPS <= 15
+=========================== ===== ==============================================
+
+The ports at the block boundary and the register fields keep the widths of
+the configuration (sections 3 and 9.3).
 
 3. Ports
 ========
 
 Every output is driven by a flop and none depends combinationally on an
-input; ``avs_waitrequest_o`` is tied low.
+input; ``avs_waitrequest_o`` is tied low. Widths follow the parameters; at the
+defaults ``sw_o`` is 16 bits, ``dac_beta_o`` 10, ``dm_code_i`` 16 x 8 and
+``trim_o`` 16 x 11.
 
 ===================== ===== ======================= ==========================
 port                  dir   width                   meaning
@@ -185,7 +221,9 @@ below is exact in t.
 
 Slot k (channel k, k = 0..NUM_CH-1) starts at frame time
 ``SYNC_OFS + k x SLOT_CYC``. Within a slot, c is the slot cycle of an edge
-(c = 0 at the slot's first edge).
+(c = 0 at the slot's first edge). The cycle numbers below are the defaults';
+in general step j starts at ``CONNECT_CYC + STEP_CYC x j`` and the report
+events sit at C_DISCONNECT, C_PUSH_OFS and C_PUSH_DLY (section 2).
 
 ============================ ==================================================
 slot cycle c (edge)          event
@@ -215,7 +253,8 @@ disabled channel's slot takes its full ``SLOT_CYC``, idle, so every other
 channel's timing is independent of the configuration.
 
 Step j searches setting ``m = j / (2 x DAC_BITS)``, sign
-``S = (j / DAC_BITS) mod 2``, bit ``b = DAC_BITS - 1 - (j mod DAC_BITS)``.
+``S = (j / DAC_BITS) mod 2``, bit ``b = DAC_BITS - 1 - (j mod DAC_BITS)``;
+the timebase carries m, S and b as counters (4.5), so no unit divides.
 
 Comparator sampling. Let c0 be the edge at which step j starts. The first flop
 of the comparator synchronizer captures ``comp_i`` at every edge; the decision
@@ -230,8 +269,10 @@ CTRL.FILTER    samples (pin, edge)       decision
 3 (reserved)   as 2                      as 2
 ============== ========================= ============================
 
-The samples reach the decision logic two edges later (c0+11 .. c0+15), so
-the decision is ready at c0+16. The instrument contract (section 10) gives the
+The edges are those of STEP_CYC = 16; for another SETTLE_CYC every sample
+edge moves by STEP_CYC - 16, with the window ending at c0 + STEP_CYC - 3. The
+samples reach the decision logic two edges later (c0+11 .. c0+15), so
+the decision is ready at c0+16 (c0 + STEP_CYC). The instrument contract (section 10) gives the
 comparator nine cycles (180 ns) after a change of β, S or SM before the first
 possible sample.
 
@@ -309,6 +350,42 @@ The frame number counts frame starts since reset, modulo 2^16: the first
 frame after reset is number 1 (FRAME_NUM reads 0 before it). It advances at
 the frame-start edge. Every record pushed in a frame carries its number.
 Leaving STOPPED does not restart it; reset does.
+
+4.5 Timebase
+------------
+
+``oxbow_frame_sched`` is the only counter of time. It drives the other units
+with one registered struct, ``timebase_t``; the value held between edges n and
+n + 1 describes edge n + 1, so a unit that registers on a strobe acts exactly
+at the scheduled edge.
+
+=========== ===== ===========================================================
+field       bits  meaning (for the edge it describes)
+=========== ===== ===========================================================
+frame_start 1     frame-start edge (t = T_FRAME_START)
+in_slot     1     the edge lies in a slot
+phase       2     IDLE, CONNECT (c < 32), SEARCH (32 <= c < C_DISCONNECT),
+                  REPORT
+slot_idx    4     k
+slot_cyc    13    c
+connect     1     c = 0
+step_start  1     first edge of a step
+step_idx    7     j
+step_set    2     setting m of step j
+step_sign   1     S of step j (0 first, then 1)
+step_bit    4     bit b under trial: DAC_BITS - 1 at a search's first step
+                  down to 0
+step_cyc    6     cycle within the step, 0 .. STEP_CYC - 1
+disconnect  1     c = C_DISCONNECT
+push_ofs    1     c = C_PUSH_OFS
+push_dly    1     c = C_PUSH_DLY
+trim_upd    1     c = C_PUSH_OFS (trim and spare update)
+=========== ===== ===========================================================
+
+step_set, step_sign and step_bit are counters: at the first step they load
+0, 0 and DAC_BITS - 1; at each further step start b counts down, and when it
+wraps from 0 to DAC_BITS - 1, S toggles and, after S = 1, m counts up. Outside
+the search phase every step field is zero.
 
 5. Offset search
 ================
@@ -591,55 +668,74 @@ the next one.
 ----------------
 
 Access: RO read-only; RW read-write, acts at once; S shadowed read-write;
-W1C write one to clear; WC any write clears.
+W1C write one to clear; WC any write clears. In the bits column N is NUM_CH
+and D is DAC_BITS; the reset column gives the value at the defaults, with the
+formulas of the scaled values below the table.
 
-==== ============ ======= ====== ============ =================================
-addr name         bits    access reset        meaning
-==== ============ ======= ====== ============ =================================
-0x00 ID           31:16   RO     0x4F58       block identifier
-                  15:8    RO     1            major version
-                  7:0     RO     0            minor version
-0x01 PARAM0       7:0     RO     16           NUM_CH
-                  15:8    RO     10           DAC_BITS
-                  23:16   RO     16           SETTLE_CYC
-                  31:24   RO     4            SM_SETTINGS
-0x02 PARAM1       7:0     RO     8            TDC_TAPS
-                  15:8    RO     32           FIFO_DEPTH
-                  31:16   RO     256          SYNC_OFS
-0x03 PARAM2       15:0    RO     1344         SLOT_CYC
-                  31:16   RO     21504        FRAME_CYC (mod 2^16)
-0x04 CTRL         0       RW     1            ENABLE
-                  1       RW     0            HOLD: defer shadow transfers
-                  5:4     S      0            FILTER: 0/1/2 = 1/3/5 samples,
-                                              3 as 2
-0x05 FRAME_PERIOD 23:0    S      25000        free-run period in cycles,
-                                              clamped to >= FRAME_BUSY
-0x06 CH_EN        15:0    S      0xFFFF       offset measurement per channel
-                  31:16   S      0xFFFF       delay measurement per channel
-0x07 RECAL_EN     15:0    S      0            recalibration per channel
-0x08 TRIM_LIMIT   9:0     S      1000         spare request threshold
-0x09 DM_TIMEOUT   10:0    S      1310         finish timeout (slot cycle),
-                                              clamped to <= 1310
-0x0A FLOOR_CODE   9:0     S      20           offset floor code
-0x0B SM_TABLE     4m+2:4m S      0x3210       {SM3,SM2,SM1} of setting m;
-                                              bit 4m+3 reads 0
-0x0C STATUS       0       W1C    0            SYNC_EARLY
-                  1       W1C    0            SYNC_MISSING
-                  2       W1C    0            DROP
-                  3       W1C    0            ERROR: a record with an error
-                                              status was built
-                  4       W1C    0            SPARE: a spare request rose
-0x0D IRQ_EN       4:0     RW     0            interrupt enable per STATUS bit
-0x0E LIVE         0       RO     0            RUNNING (frame busy)
-                  1       RO     0            FREE_RUN
-                  2       RO     0            STOPPED
-0x0F FRAME_NUM    15:0    RO     0            current frame number
-0x10 DROP_CNT     15:0    WC     0            dropped records, saturating
-0x11 SPARE        15:0    W1C    0            spare_req_o
-0x20 TRIM[k]      10:0    RW*    0            read: trim_o[k] {S at bit 10,
-+k                                            β 9:0}; write: preload value
-                  31      RO     0            preload pending
-==== ============ ======= ====== ============ =================================
+==== ============ ======== ====== ============== ===============================
+addr name         bits     access reset          meaning
+==== ============ ======== ====== ============== ===============================
+0x00 ID           31:16    RO     0x4F58         block identifier
+                  15:8     RO     1              major version
+                  7:0      RO     0              minor version
+0x01 PARAM0       7:0      RO     16             NUM_CH
+                  15:8     RO     10             DAC_BITS
+                  23:16    RO     16             SETTLE_CYC
+                  31:24    RO     4              SM_SETTINGS
+0x02 PARAM1       7:0      RO     8              TDC_TAPS
+                  15:8     RO     32             FIFO_DEPTH
+                  31:16    RO     256            SYNC_OFS
+0x03 PARAM2       15:0     RO     1344           SLOT_CYC
+                  31:16    RO     0              reads 0
+0x04 CTRL         0        RW     1              ENABLE
+                  1        RW     0              HOLD: defer shadow transfers
+                  5:4      S      0              FILTER: 0/1/2 = 1/3/5
+                                                 samples, 3 as 2
+0x05 FRAME_PERIOD 23:0     S      25000          free-run period in cycles,
+                                                 clamped to >= FRAME_BUSY
+0x06 CH_EN        N-1:0    S      0xFFFF         offset measurement per channel
+                  15+N:16  S      0xFFFF         delay measurement per channel
+0x07 RECAL_EN     N-1:0    S      0              recalibration per channel
+0x08 TRIM_LIMIT   D-1:0    S      1000           spare request threshold
+0x09 DM_TIMEOUT   12:0     S      1310           finish timeout (slot cycle),
+                                                 clamped to <= DM_TIMEOUT_MAX
+0x0A FLOOR_CODE   D-1:0    S      20             offset floor code
+0x0B SM_TABLE     4m+2:4m  S      0x3210         {SM3,SM2,SM1} of setting
+                                                 m < SM_SETTINGS; other bits
+                                                 read 0
+0x0C STATUS       0        W1C    0              SYNC_EARLY
+                  1        W1C    0              SYNC_MISSING
+                  2        W1C    0              DROP
+                  3        W1C    0              ERROR: a record with an
+                                                 error status was built
+                  4        W1C    0              SPARE: a spare request rose
+0x0D IRQ_EN       4:0      RW     0              interrupt enable per STATUS
+                                                 bit
+0x0E LIVE         0        RO     0              RUNNING (frame busy)
+                  1        RO     0              FREE_RUN
+                  2        RO     0              STOPPED
+0x0F FRAME_NUM    15:0     RO     0              current frame number
+0x10 DROP_CNT     15:0     WC     0              dropped records, saturating
+0x11 SPARE        N-1:0    W1C    0              spare_req_o
+0x12 PARAM3       23:0     RO     21504          FRAME_CYC
+                  31:24    RO     0              reads 0
+0x20 TRIM[k]      D:0      RW*    0              read: trim_o[k] {S at bit D,
++k                                               β D-1:0}; write: preload
+                                                 value
+                  31       RO     0              preload pending
+==== ============ ======== ====== ============== ===============================
+
+Reset values that scale with the configuration:
+
+============== ======================================= ==========================
+field          reset value                             at DAC_BITS 4 / 6 / 10 / 12
+============== ======================================= ==========================
+CH_EN          one bit per channel in each half        (0xFFFF at NUM_CH = 16)
+TRIM_LIMIT     floor(1000 x 2^DAC_BITS / 1024)         15 / 62 / 1000 / 4000
+FLOOR_CODE     min(20, 2^DAC_BITS - 1)                 15 / 20 / 20 / 20
+DM_TIMEOUT     DM_TIMEOUT_MAX = C_DISCONNECT - 2       (1310 at the defaults)
+SM_TABLE       entries m < SM_SETTINGS of 0x3210       (0x3210 at SM_SETTINGS 4)
+============== ======================================= ==========================
 
 Unlisted addresses and bits read zero. TRIM[k] exists for k < NUM_CH. A
 preload write (lanes 0 or 1 enabled) updates the enabled lanes of the preload
@@ -695,29 +791,53 @@ is written.
 ====================================
 
 Every module includes ``oxbow_assert.svh`` and carries concurrent assertions
-(off under SYNTHESIS):
+(off under SYNTHESIS) on its own invariants and handshakes, written for any
+legal configuration:
 
 ================ =============================================================
 unit             assertions
 ================ =============================================================
 frame_sched      timebase fields in range (slot_idx < NUM_CH, slot_cyc <
-                 SLOT_CYC, step_idx < STEPS); slot_cyc advances by one per edge
-                 in a slot and wraps at SLOT_CYC; connect only at c = 0; at
-                 most one of BUSY/WAIT/STOPPED; outputs known
-afe_switch       sw_o and dm_en_o one-hot or zero; sw_o rises only at a
-                 connect edge and falls only at a disconnect edge
-offset_search    β, S, SM zero outside the search phase; no bit below the bit under trial is set in
-                 the trial code; outputs known
-delay_readout    capture at most once per slot; result status is a legal code
-trim_bank        spare request never falls without a clear or reset
-result_path      FIFO count <= FIFO_DEPTH, never pops when empty; valid and
-                 data stable while valid and not ready; drop only when full
-csr              readdatavalid exactly one cycle after a read; waitrequest
-                 low; no read and write together
+                 SLOT_CYC, step_idx < STEPS, step_cyc < STEP_CYC, step_set <
+                 SM_SETTINGS, step_bit < DAC_BITS); step_set, step_sign and
+                 step_bit agree with step_idx, and every step field is zero
+                 outside the search phase; slot_cyc advances by one per edge
+                 in a slot and wraps at SLOT_CYC; connect exactly at c = 0;
+                 the last step starts STEP_CYC before the disconnect; a frame
+                 starts only when idle; at most one of BUSY/STOPPED; FREE_RUN
+                 changes only at a frame start; outputs known
+afe_switch       sw_o and dm_en_o one-hot or zero; they rise only at a connect
+                 edge and fall only at a disconnect edge, after which all are
+                 open; the slot strobe follows each connect; outputs known
+offset_search    β, S, SM zero outside the search phase; the trial bit is
+                 one-hot, set in the trial code, with no bit below it set;
+                 sample count in range; result status legal; outputs known
+delay_readout    a capture lands after the early check and by
+                 DM_TIMEOUT_MAX + 1; the outcome is decided at the result
+                 update; result status legal, taps <= TDC_TAPS; state and
+                 result known
+trim_bank        trims, spare requests and the spare event known
+result_path      FIFO count <= FIFO_DEPTH, pointers agree with the count,
+                 never pops when empty; valid and data stable while valid and
+                 not ready; drop only when full; one push per edge
+csr              readdatavalid exactly one cycle after a read; read data zero
+                 when not valid; waitrequest low; no read and write together;
+                 HOLD defers every transfer; preloads only when pending; mask
+                 and code bits above the configuration zero in the active bank
 ================ =============================================================
 
+Checks that need a reference model or a history of past edges are not in the
+RTL: they are checker modules of the bench (``tests/oxbow_monitor/checkers/``),
+bound to the unit instances and connected to their ports and parameters
+only. They check frame start, BUSY, STOPPED, FREE_RUN, SYNC_EARLY and
+SYNC_MISSING against a reference model of 4.3, the slot spacing and count per
+frame, the switch and monitor-enable channel at each connect and
+break-before-make, one capture per slot and a stable delay result, and that
+a spare request and a trim change only for their causes.
+
 Formal (SymbiYosys, immediate assertions through read_slang; ``make
-formal``), each property also as concurrent SVA run in simulation:
+formal``), each property also as concurrent SVA run in simulation (in the
+bench checkers):
 
 * constant slot length: consecutive connect strobes within a frame are exactly
   SLOT_CYC edges apart, and a slot's disconnect is exactly C_DISCONNECT edges

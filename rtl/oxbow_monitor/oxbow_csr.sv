@@ -2,7 +2,16 @@
 // status with interrupt, live values and trim preload.
 module oxbow_csr
   import oxbow_monitor_pkg::*;
-(
+#(
+    parameter  int unsigned NUM_CH      = 16,
+    parameter  int unsigned DAC_BITS    = 10,
+    parameter  int unsigned SETTLE_CYC  = 16,
+    parameter  int unsigned SM_SETTINGS = 4,
+    parameter  int unsigned TDC_TAPS    = 8,
+    parameter  int unsigned SYNC_OFS    = 256,
+    parameter  int unsigned FIFO_DEPTH  = 32,
+    localparam int unsigned TRIM_W      = DAC_BITS + 1  // {sign, magnitude}
+) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     // Avalon-MM slave
@@ -54,26 +63,38 @@ module oxbow_csr
   localparam int unsigned LIVE_FREE_RUN_BIT = 1;
   localparam int unsigned LIVE_STOPPED_BIT = 2;
 
-  localparam int unsigned SM_W = 3;  // {SM3, SM2, SM1}
   localparam int unsigned SM_NIBBLE_W = 4;  // one table entry per nibble
   localparam int unsigned TRIM_PENDING_BIT = DATA_W - 1;
 
   localparam int unsigned PARAM_FIELD_W = 8;  // PARAM0 and PARAM1 byte fields
+  localparam int unsigned FRAME_CYC_W = 24;  // PARAM3 field
+
+  // Values this configuration reports and resets to (specification section 9.3)
+  localparam int unsigned SLOT_CYC = slot_cyc(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned FRAME_CYC = frame_cyc(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned DM_TIMEOUT_MAX = dm_timeout_max(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  // Register fields are as wide as the configuration: mask bits from NUM_CH
+  // up and code bits from DAC_BITS up are not stored and read zero
+  localparam logic [NUM_CH_MAX-1:0] CH_ALL = NUM_CH_MAX'((1 << NUM_CH) - 1);
+  localparam logic [BETA_W-1:0] CODE_MASK = BETA_W'((1 << DAC_BITS) - 1);
 
   // ---------------------------------------------------------------------------
   // Register images: a field set's position in its 32-bit word, and back
   // ---------------------------------------------------------------------------
-  function automatic logic [DATA_W-1:0] sm_table_image(logic [SM_SETTINGS-1:0][SM_W-1:0] table_in);
+  // Entries from SM_SETTINGS up are not stored and read zero
+  function automatic logic [DATA_W-1:0] sm_table_image(
+      logic [SM_SETTINGS_MAX-1:0][SM_W-1:0] table_in);
     logic [DATA_W-1:0] image;
     image = '0;
-    for (int setting = 0; setting < SM_SETTINGS; setting++) begin
+    for (int setting = 0; setting < SM_SETTINGS_MAX; setting++) begin
       image[SM_NIBBLE_W*setting+:SM_W] = table_in[setting];
     end
     return image;
   endfunction
 
-  function automatic logic [SM_SETTINGS-1:0][SM_W-1:0] sm_table_field(logic [DATA_W-1:0] image);
-    logic [SM_SETTINGS-1:0][SM_W-1:0] table_out;
+  function automatic logic [SM_SETTINGS_MAX-1:0][SM_W-1:0] sm_table_field(logic [DATA_W-1:0] image);
+    logic [SM_SETTINGS_MAX-1:0][SM_W-1:0] table_out;
+    table_out = '0;
     for (int setting = 0; setting < SM_SETTINGS; setting++) begin
       table_out[setting] = image[SM_NIBBLE_W*setting+:SM_W];
     end
@@ -92,12 +113,12 @@ module oxbow_csr
   localparam cfg_t CFG_RST = '{
       filter: FILT_1,
       frame_period: FRAME_PERIOD_RST,
-      ofs_mask: '1,
-      dly_mask: '1,
+      ofs_mask: CH_ALL,
+      dly_mask: CH_ALL,
       recal_mask: '0,
-      trim_limit: TRIM_LIMIT_RST,
-      dm_timeout: DM_TIMEOUT_RST,
-      floor_code: FLOOR_CODE_RST,
+      trim_limit: BETA_W'(trim_limit_rst(DAC_BITS)),
+      dm_timeout: TIMEOUT_W'(DM_TIMEOUT_MAX),
+      floor_code: BETA_W'(floor_code_rst(DAC_BITS)),
       sm_table: sm_table_field(DATA_W'(SM_TABLE_RST))
   };
 
@@ -111,8 +132,8 @@ module oxbow_csr
   localparam logic [DATA_W-1:0] PARAM1_WORD = {
     HALF_W'(SYNC_OFS), PARAM_FIELD_W'(FIFO_DEPTH), PARAM_FIELD_W'(TDC_TAPS)
   };
-  // FRAME_CYC is reported modulo 2^16: the truncation is the register's
-  localparam logic [DATA_W-1:0] PARAM2_WORD = {HALF_W'(FRAME_CYC), HALF_W'(SLOT_CYC)};
+  localparam logic [DATA_W-1:0] PARAM2_WORD = DATA_W'(HALF_W'(SLOT_CYC));
+  localparam logic [DATA_W-1:0] PARAM3_WORD = DATA_W'(FRAME_CYC_W'(FRAME_CYC));
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -148,6 +169,8 @@ module oxbow_csr
   logic trim_hit;
   logic [CSR_AW-1:0] trim_offset;
   logic [CH_W-1:0] trim_idx;
+  logic [TRIM_W-1:0] trim_read;
+  logic trim_pending_read;
   logic trim_lanes;
   logic [NUM_CH-1:0] trim_wr;
   logic transfer;
@@ -162,9 +185,16 @@ module oxbow_csr
   // touches the read-only pending bit and is ignored
   assign trim_lanes = avs_byteenable_i[0] || avs_byteenable_i[1];
 
+  // AND-OR select of the addressed trim: no index beyond NUM_CH - 1
   always_comb begin
+    trim_read = '0;
+    trim_pending_read = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       trim_wr[ch] = avs_write_i && trim_hit && trim_lanes && (trim_idx == CH_W'(ch));
+      if (trim_idx == CH_W'(ch)) begin
+        trim_read = trim_i[ch];
+        trim_pending_read = pending_q[ch];
+      end
     end
   end
 
@@ -208,16 +238,16 @@ module oxbow_csr
         A_CH_EN: begin
           ch_en_img = merge({HALF_W'(shadow_q.dly_mask), HALF_W'(shadow_q.ofs_mask)}, wmask,
                             avs_writedata_i);
-          shadow_d.ofs_mask = ch_en_img[NUM_CH-1:0];
-          shadow_d.dly_mask = ch_en_img[HALF_W+:NUM_CH];
+          shadow_d.ofs_mask = ch_en_img[0+:NUM_CH_MAX] & CH_ALL;
+          shadow_d.dly_mask = ch_en_img[HALF_W+:NUM_CH_MAX] & CH_ALL;
         end
         A_RECAL_EN: begin
           shadow_d.recal_mask =
-              NUM_CH'(merge(DATA_W'(shadow_q.recal_mask), wmask, avs_writedata_i));
+              NUM_CH_MAX'(merge(DATA_W'(shadow_q.recal_mask), wmask, avs_writedata_i)) & CH_ALL;
         end
         A_TRIM_LIMIT: begin
           shadow_d.trim_limit =
-              DAC_BITS'(merge(DATA_W'(shadow_q.trim_limit), wmask, avs_writedata_i));
+              BETA_W'(merge(DATA_W'(shadow_q.trim_limit), wmask, avs_writedata_i)) & CODE_MASK;
         end
         A_DM_TIMEOUT: begin
           shadow_d.dm_timeout =
@@ -225,7 +255,7 @@ module oxbow_csr
         end
         A_FLOOR_CODE: begin
           shadow_d.floor_code =
-              DAC_BITS'(merge(DATA_W'(shadow_q.floor_code), wmask, avs_writedata_i));
+              BETA_W'(merge(DATA_W'(shadow_q.floor_code), wmask, avs_writedata_i)) & CODE_MASK;
         end
         A_SM_TABLE: begin
           shadow_d.sm_table =
@@ -289,6 +319,7 @@ module oxbow_csr
         A_PARAM0: rdata_d = PARAM0_WORD;
         A_PARAM1: rdata_d = PARAM1_WORD;
         A_PARAM2: rdata_d = PARAM2_WORD;
+        A_PARAM3: rdata_d = PARAM3_WORD;
         A_CTRL: begin
           rdata_d[CTRL_ENABLE_BIT] = enable_q;
           rdata_d[CTRL_HOLD_BIT] = hold_q;
@@ -313,8 +344,8 @@ module oxbow_csr
         A_SPARE: rdata_d = DATA_W'(spare_req_i);
         default: begin
           if (trim_hit) begin
-            rdata_d = DATA_W'(trim_i[trim_idx]);
-            rdata_d[TRIM_PENDING_BIT] = pending_q[trim_idx];
+            rdata_d = DATA_W'(trim_read);
+            rdata_d[TRIM_PENDING_BIT] = trim_pending_read;
           end
         end
       endcase
@@ -392,6 +423,11 @@ module oxbow_csr
   `OXB_ASSERT_KNOWN(a_readdata_known, {avs_readdata_o, avs_readdatavalid_o, avs_waitrequest_o},
                     clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_cfg_known, cfg_o, clk_i, rst_ni)
+  // Fields above the configuration stay zero in both banks
+  `OXB_ASSERT(a_cfg_masks_in_range,
+              ((cfg_o.ofs_mask | cfg_o.dly_mask | cfg_o.recal_mask) & ~CH_ALL) == '0, clk_i, rst_ni)
+  `OXB_ASSERT(a_cfg_codes_in_range, ((cfg_o.trim_limit | cfg_o.floor_code) & ~CODE_MASK) == '0,
+              clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_controls_known, {enable_o, irq_o, preload_o, preload_en_o}, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_clears_known, {drop_cnt_clr_o, spare_clr_o}, clk_i, rst_ni)
 

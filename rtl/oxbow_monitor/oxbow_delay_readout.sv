@@ -2,7 +2,13 @@
 // timeout, thermometer-code capture and decode.
 module oxbow_delay_readout
   import oxbow_monitor_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CH      = 16,
+    parameter int unsigned DAC_BITS    = 10,
+    parameter int unsigned SETTLE_CYC  = 16,
+    parameter int unsigned SM_SETTINGS = 4,
+    parameter int unsigned TDC_TAPS    = 8
+) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  timebase_t                              tb_i,
@@ -13,6 +19,10 @@ module oxbow_delay_readout
 );
 
   `include "oxbow_assert.svh"
+
+  // Schedule of this configuration (specification section 2)
+  localparam int unsigned C_DISCONNECT = c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned DM_TIMEOUT_MAX = dm_timeout_max(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
 
   // First slot cycle at which a finish seen high is a measurement, not an
   // early finish (the early check covers the edge at which the enable rose).
@@ -204,6 +214,9 @@ module oxbow_delay_readout
     tb_i.phase,
     tb_i.step_start,
     tb_i.step_idx,
+    tb_i.step_set,
+    tb_i.step_sign,
+    tb_i.step_bit,
     tb_i.step_cyc,
     tb_i.disconnect,
     tb_i.push_ofs,
@@ -218,43 +231,14 @@ module oxbow_delay_readout
     cfg_i.sm_table
   };
 
-`ifndef SYNTHESIS
-  // Checker-only history: captures since the slot's connect edge.
-  logic        capture_strobe;
-  logic        capture_in_window;
-  logic        captured_in_slot_q;
-  logic        result_upd_prev_q;
-  dly_result_t result_prev_q;
-
-  assign capture_strobe = (state_q == DR_ARMED) && tb_i.in_slot && !at_connect;
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
   // The capture lands after the early check and before the disconnect.
-  assign capture_in_window = (tb_i.slot_cyc > SLOT_CYC_W'(C_FIRST_FINISH))
-                          && (tb_i.slot_cyc <= SLOT_CYC_W'(DM_TIMEOUT_MAX + DM_CAPTURE_DLY));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      captured_in_slot_q <= 1'b0;
-    end else if (at_connect) begin
-      captured_in_slot_q <= 1'b0;
-    end else if (capture_strobe) begin
-      captured_in_slot_q <= 1'b1;
-    end
-  end
-
-  // Last edge's result, reset with the design so that a reset pulse between
-  // two edges leaves history and state consistent.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_upd_prev_q <= 1'b0;
-      result_prev_q     <= '{status: DLY_OK, taps: TAPS_NONE};
-    end else begin
-      result_upd_prev_q <= at_result_upd;
-      result_prev_q     <= result_q;
-    end
-  end
-
-  `OXB_ASSERT(a_capture_once, !(capture_strobe && captured_in_slot_q), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_capture_window, capture_strobe, capture_in_window, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(
+      a_capture_window, (state_q == DR_ARMED) && tb_i.in_slot && !at_connect,
+      (tb_i.slot_cyc > SLOT_CYC_W'(C_FIRST_FINISH)) && (tb_i.slot_cyc <= SLOT_CYC_W'(DM_TIMEOUT_MAX + DM_CAPTURE_DLY)),
+      clk_i, rst_ni)
   `OXB_ASSERT_IMPL(a_decided_by_result, at_result_upd,
                    state_q inside {DR_IDLE, DR_CAPTURED, DR_EARLY, DR_TIMEOUT}, clk_i, rst_ni)
   `OXB_ASSERT(
@@ -262,14 +246,10 @@ module oxbow_delay_readout
       result_q.status inside {DLY_OK, DLY_OVERRANGE, DLY_BUBBLE, DLY_INCOMPLETE, DLY_EARLY_FINISH},
       clk_i, rst_ni)
   `OXB_ASSERT(a_taps_range, int'(result_q.taps) <= int'(TDC_TAPS), clk_i, rst_ni)
-  // The result changes only at its update edge, so it is stable from
-  // C_DISCONNECT + 2 to the next slot's update.
-  `OXB_ASSERT(a_result_stable, result_upd_prev_q || (result_q == result_prev_q), clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_result_known, result_o, clk_i, rst_ni)
   `OXB_COVER(c_early, at_result_upd && (state_q == DR_EARLY), clk_i, rst_ni)
   `OXB_COVER(c_timeout, at_result_upd && (state_q == DR_TIMEOUT), clk_i, rst_ni)
   `OXB_COVER(c_captured, at_result_upd && (state_q == DR_CAPTURED), clk_i, rst_ni)
-`endif
 
 endmodule

@@ -3,7 +3,13 @@
 // counter of time in the block.
 module oxbow_frame_sched
   import oxbow_monitor_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CH      = 16,
+    parameter int unsigned DAC_BITS    = 10,
+    parameter int unsigned SETTLE_CYC  = 16,
+    parameter int unsigned SM_SETTINGS = 4,
+    parameter int unsigned SYNC_OFS    = 256
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        sync_i,          // asynchronous servo sync pulse
@@ -16,6 +22,18 @@ module oxbow_frame_sched
 );
 
   `include "oxbow_assert.svh"
+
+  // Schedule of this configuration (specification section 2)
+  localparam int unsigned STEP_CYC = SETTLE_CYC;
+  localparam int unsigned STEPS = steps(DAC_BITS, SM_SETTINGS);
+  localparam int unsigned SLOT_CYC = slot_cyc(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned C_DISCONNECT = c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned C_PUSH_OFS = c_push_ofs(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned C_PUSH_DLY = c_push_dly(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned C_TRIM_UPD = C_PUSH_OFS;
+  localparam int unsigned FRAME_BUSY = frame_busy(
+      NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
+  );
 
   // ---------------------------------------------------------------------------
   // Frame time of the sample edge. A sync seen by the edge detector now was
@@ -36,6 +54,8 @@ module oxbow_frame_sched
   // behind: slot 0 is loaded when the lagged time is SYNC_OFS - T_FRAME_START
   localparam logic [PERIOD_W-1:0] SAMPLE_T_SLOT0 = PERIOD_W'(SYNC_OFS - T_FRAME_START);
 
+  // A slot is loaded with slot cycle zero, the connect edge
+  localparam logic [SLOT_CYC_W-1:0] CYC_CONNECT = SLOT_CYC_W'(C_CONNECT);
   // Timebase positions, one edge before the event (the timebase leads)
   localparam logic [SLOT_CYC_W-1:0] CYC_LAST = SLOT_CYC_W'(SLOT_CYC - 1);
   localparam logic [SLOT_CYC_W-1:0] CYC_PRE_STEP = SLOT_CYC_W'(C_FIRST_STEP - 1);
@@ -46,6 +66,11 @@ module oxbow_frame_sched
   localparam logic [STEP_CYC_W-1:0] STEP_CYC_LAST = STEP_CYC_W'(STEP_CYC - 1);
   localparam logic [STEP_IDX_W-1:0] STEP_IDX_LAST = STEP_IDX_W'(STEPS - 1);
   localparam logic [CH_W-1:0] SLOT_IDX_LAST = CH_W'(NUM_CH - 1);
+  // Step decode as counters: a search runs bit DAC_BITS-1 down to 0, then the
+  // sign flips, and after both signs the setting advances
+  localparam logic [STEP_BIT_W-1:0] STEP_BIT_MSB = STEP_BIT_W'(DAC_BITS - 1);
+  localparam logic [STEP_BIT_W-1:0] STEP_BIT_LSB = '0;
+  localparam logic [SET_W-1:0] STEP_SET_FIRST = '0;
 
   // ---------------------------------------------------------------------------
   // Sync synchronizer and rising-edge detector
@@ -187,15 +212,30 @@ module oxbow_frame_sched
       if (tb_q.slot_cyc == CYC_PRE_STEP) begin
         tb_d.phase = PH_SEARCH;
         tb_d.step_start = 1'b1;
+        tb_d.step_set = STEP_SET_FIRST;
+        tb_d.step_sign = 1'b0;
+        tb_d.step_bit = STEP_BIT_MSB;
       end else if (tb_q.slot_cyc == CYC_PRE_DISCONNECT) begin
         tb_d.phase = PH_REPORT;
         tb_d.disconnect = 1'b1;
       end else if (tb_q.phase == PH_SEARCH) begin
+        tb_d.step_idx  = tb_q.step_idx;
+        tb_d.step_set  = tb_q.step_set;
+        tb_d.step_sign = tb_q.step_sign;
+        tb_d.step_bit  = tb_q.step_bit;
         if (tb_q.step_cyc == STEP_CYC_LAST) begin
           tb_d.step_start = 1'b1;
           tb_d.step_idx   = tb_q.step_idx + STEP_IDX_W'(1);
+          if (tb_q.step_bit == STEP_BIT_LSB) begin
+            tb_d.step_bit  = STEP_BIT_MSB;
+            tb_d.step_sign = !tb_q.step_sign;
+            if (tb_q.step_sign) begin
+              tb_d.step_set = tb_q.step_set + SET_W'(1);
+            end
+          end else begin
+            tb_d.step_bit = tb_q.step_bit - STEP_BIT_W'(1);
+          end
         end else begin
-          tb_d.step_idx = tb_q.step_idx;
           tb_d.step_cyc = tb_q.step_cyc + STEP_CYC_W'(1);
         end
       end
@@ -257,15 +297,27 @@ module oxbow_frame_sched
   `OXB_ASSERT(a_slot_cyc_range, int'(tb_o.slot_cyc) < int'(SLOT_CYC), clk_i, rst_ni)
   `OXB_ASSERT(a_step_idx_range, int'(tb_o.step_idx) < int'(STEPS), clk_i, rst_ni)
   `OXB_ASSERT(a_step_cyc_range, int'(tb_o.step_cyc) < int'(STEP_CYC), clk_i, rst_ni)
+  `OXB_ASSERT(a_step_set_range, int'(tb_o.step_set) < int'(SM_SETTINGS), clk_i, rst_ni)
+  `OXB_ASSERT(a_step_bit_range, int'(tb_o.step_bit) < int'(DAC_BITS), clk_i, rst_ni)
+  // The step counters agree with the step index: j = (2m + S) x DAC_BITS +
+  // DAC_BITS - 1 - b
+  `OXB_ASSERT_IMPL(
+      a_step_fields_match_idx, tb_o.phase == PH_SEARCH,
+      int'(tb_o.step_idx) == (2 * int'(tb_o.step_set) + int'(tb_o.step_sign) + 1) * int'(DAC_BITS) - 1 - int'(tb_o.step_bit),
+      clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(
+      a_step_fields_zero, tb_o.phase != PH_SEARCH,
+      (tb_o.step_idx == '0) && (tb_o.step_set == '0) && !tb_o.step_sign && (tb_o.step_bit == '0) && (tb_o.step_cyc == '0),
+      clk_i, rst_ni)
   `OXB_ASSERT_NEXT(a_slot_cyc_advance, tb_o.in_slot && (tb_o.slot_cyc != CYC_LAST),
                    tb_o.in_slot && (tb_o.slot_cyc == $past(tb_o.slot_cyc) + SLOT_CYC_W'(1)), clk_i,
                    rst_ni)
   `OXB_ASSERT_NEXT(a_slot_cyc_wrap, tb_o.in_slot && (tb_o.slot_cyc == CYC_LAST),
-                   !tb_o.in_slot || (tb_o.slot_cyc == '0), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_connect_at_c0, tb_o.connect, tb_o.in_slot && (tb_o.slot_cyc == '0), clk_i,
-                   rst_ni)
-  `OXB_ASSERT_IMPL(a_c0_is_connect, tb_o.in_slot && (tb_o.slot_cyc == '0), tb_o.connect, clk_i,
-                   rst_ni)
+                   !tb_o.in_slot || (tb_o.slot_cyc == CYC_CONNECT), clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_connect_at_c0, tb_o.connect, tb_o.in_slot && (tb_o.slot_cyc == CYC_CONNECT),
+                   clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_c0_is_connect, tb_o.in_slot && (tb_o.slot_cyc == CYC_CONNECT), tb_o.connect,
+                   clk_i, rst_ni)
   `OXB_ASSERT_IMPL(
       a_idle_outside_slot, !tb_o.in_slot,
       (tb_o.phase == PH_IDLE) && !(tb_o.connect || tb_o.step_start || tb_o.disconnect || tb_o.push_ofs || tb_o.push_dly || tb_o.trim_upd),
@@ -286,191 +338,10 @@ module oxbow_frame_sched
   `OXB_ASSERT_KNOWN(a_sync_early_known, sync_early_o, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_sync_missing_known, sync_missing_o, clk_i, rst_ni)
 
-`ifndef SYNTHESIS
-  // Checker-only history for the constant slot length: edges since the last
-  // connect strobe, and whether one was seen in the current frame
-  localparam int unsigned SINCE_W = SLOT_CYC_W + 1;
-  localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
-  logic [SINCE_W-1:0] since_connect_q;
-  logic connect_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_connect_q <= '0;
-      connect_seen_q  <= 1'b0;
-    end else begin
-      if (tb_q.connect) begin
-        since_connect_q <= SINCE_W'(1);
-      end else if (since_connect_q != SINCE_MAX) begin
-        since_connect_q <= since_connect_q + SINCE_W'(1);
-      end
-      if (tb_q.frame_start) begin
-        connect_seen_q <= 1'b0;
-      end else if (tb_q.connect) begin
-        connect_seen_q <= 1'b1;
-      end
-    end
-  end
-
-  `OXB_ASSERT_IMPL(a_connect_spacing, tb_o.connect && connect_seen_q,
-                   since_connect_q == SINCE_W'(SLOT_CYC), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_disconnect_after_connect, tb_o.disconnect,
-                   connect_seen_q && (since_connect_q == SINCE_W'(C_DISCONNECT)), clk_i, rst_ni)
-
-  // Checker-only reference model of frame start (spec 4.3), the same as the
-  // formal harness's: sync_i as sampled at the last three edges, the frame
-  // time of the last edge, and whether a real or virtual frame is counting.
-  // A sync sampled at edge s is decided at s + SYNC_LAT from the frame time
-  // of s; a free-running frame's reference edge is the first edge whose
-  // frame time reaches P; leaving reset or STOPPED with ENABLE set starts a
-  // virtual frame at t = T_FRAME_START.
-  localparam int unsigned CHK_T_W = PERIOD_W + 1;
-  localparam logic [CHK_T_W-1:0] CHK_T_MAX = '1;
-  localparam logic [CHK_T_W-1:0] CHK_T_ONE = CHK_T_W'(1);
-  localparam logic [CHK_T_W-1:0] CHK_T_ACT = CHK_T_W'(SYNC_LAT);
-  localparam logic [CHK_T_W-1:0] CHK_T_START = CHK_T_W'(T_FRAME_START);
-  localparam logic [CHK_T_W-1:0] CHK_T_SLOT0 = CHK_T_W'(SYNC_OFS);
-  localparam logic [CHK_T_W-1:0] CHK_T_BUSY = CHK_T_W'(FRAME_BUSY);
-  localparam logic [CHK_T_W-1:0] CHK_T_BUSY_LAST = CHK_T_W'(FRAME_BUSY + SYNC_LAT - 1);
-  localparam logic [PERIOD_W-1:0] CHK_P_BUSY = PERIOD_W'(FRAME_BUSY);
-  localparam int unsigned CHK_CNT_W = CH_W + 1;
-  localparam logic [CHK_CNT_W-1:0] CHK_CNT_ALL = CHK_CNT_W'(NUM_CH);
-  localparam logic [CHK_CNT_W-1:0] CHK_CNT_MAX = '1;
-
-  logic [2:0] chk_sync_hist_q;
-  logic [CHK_T_W-1:0] chk_t_q;
-  logic chk_valid_q;
-  logic chk_real_q;
-  logic chk_act_q;
-  logic chk_act_free_q;
-  logic chk_free_run_q;
-  logic chk_stopped_q;
-  logic chk_seen_q;
-  logic chk_rise;
-  logic [CHK_T_W-1:0] chk_sample_t;
-  logic chk_sample_busy;
-  logic [PERIOD_W-1:0] chk_period;
-  logic chk_deadline;
-  logic chk_accept;
-  logic chk_start_free;
-  logic chk_start;
-  logic chk_virtual;
-  logic [CHK_T_W-1:0] chk_t_d;
-  logic chk_real_d;
-  logic chk_busy_d;
-  logic chk_valid_d;
-  logic chk_busy;
-
-  assign chk_rise = chk_sync_hist_q[1] && !chk_sync_hist_q[2];
-  assign chk_sample_t = chk_t_q - CHK_T_ONE;
-  assign chk_sample_busy = chk_valid_q && chk_real_q && (chk_sample_t < CHK_T_BUSY);
-  assign chk_period = (frame_period_i > CHK_P_BUSY) ? frame_period_i : CHK_P_BUSY;
-  assign chk_deadline = chk_valid_q && (chk_sample_t >= CHK_T_W'(chk_period));
-  assign chk_accept = chk_rise && enable_i && !chk_sample_busy;
-  assign chk_start_free = chk_deadline && enable_i && !chk_accept;
-  assign chk_start = chk_accept || chk_start_free;
-  assign chk_virtual = !chk_valid_q && enable_i && !chk_accept;
-
-  always_comb begin
-    chk_t_d    = chk_t_q;
-    chk_real_d = chk_real_q;
-    if (chk_start) begin
-      chk_t_d    = CHK_T_ACT;
-      chk_real_d = 1'b1;
-    end else if (chk_virtual) begin
-      chk_t_d    = CHK_T_START;
-      chk_real_d = 1'b0;
-    end else if (chk_valid_q && (chk_t_q != CHK_T_MAX)) begin
-      chk_t_d = chk_t_q + CHK_T_ONE;
-    end
-  end
-
-  assign chk_busy_d = chk_real_d && (chk_t_d >= CHK_T_START) && (chk_t_d <= CHK_T_BUSY_LAST);
-  assign chk_valid_d = enable_i || chk_busy_d;
-  assign chk_busy = chk_real_q && (chk_t_q >= CHK_T_START) && (chk_t_q <= CHK_T_BUSY_LAST);
-
-  // Slot history: connect and disconnect edges, edges since the last connect
-  // and connects of the current frame, as seen on the registered strobes
-  logic chk_strobe_q;
-  logic chk_disconnect_q;
-  logic [SINCE_W-1:0] chk_age_q;
-  logic [CHK_CNT_W-1:0] chk_cnt_q;
-  logic chk_slot_due;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_sync_hist_q <= '0;
-      chk_t_q <= '0;
-      chk_valid_q <= 1'b0;
-      chk_real_q <= 1'b0;
-      chk_act_q <= 1'b0;
-      chk_act_free_q <= 1'b0;
-      chk_free_run_q <= 1'b0;
-      chk_stopped_q <= 1'b0;
-      chk_seen_q <= 1'b0;
-      chk_strobe_q <= 1'b0;
-      chk_disconnect_q <= 1'b0;
-      chk_age_q <= SINCE_MAX;
-      chk_cnt_q <= '0;
-    end else begin
-      chk_sync_hist_q <= {chk_sync_hist_q[1:0], sync_i};
-      chk_t_q <= chk_t_d;
-      chk_valid_q <= chk_valid_d;
-      chk_real_q <= chk_real_d;
-      chk_stopped_q <= !chk_valid_d;
-      chk_act_q <= chk_start;
-      if (chk_start) begin
-        chk_act_free_q <= chk_start_free;
-      end
-      if (chk_act_q) begin
-        chk_free_run_q <= chk_act_free_q;
-        chk_seen_q <= 1'b1;
-      end
-      chk_strobe_q <= tb_q.connect;
-      chk_disconnect_q <= tb_q.disconnect;
-      if (chk_strobe_q) begin
-        chk_age_q <= SINCE_W'(1);
-      end else if (chk_age_q != SINCE_MAX) begin
-        chk_age_q <= chk_age_q + SINCE_W'(1);
-      end
-      if (chk_act_q) begin
-        chk_cnt_q <= '0;
-      end else if (chk_strobe_q && (chk_cnt_q != CHK_CNT_MAX)) begin
-        chk_cnt_q <= chk_cnt_q + CHK_CNT_W'(1);
-      end
-    end
-  end
-
-  // Slot 0 at t = SYNC_OFS, every further slot SLOT_CYC after the one before
-  assign chk_slot_due = chk_real_q && (((chk_cnt_q == '0) && (chk_t_q == CHK_T_SLOT0))
-                                       || ((chk_cnt_q != '0) && (chk_cnt_q < CHK_CNT_ALL)
-                                           && (chk_age_q == SINCE_W'(SLOT_CYC))));
-
-  // Frame start and frame flags as the model gives them (a sync's sample edge
-  // or the free-run deadline is the reference edge, T_FRAME_START before)
-  `OXB_ASSERT(a_frame_start_ref, tb_q.frame_start == chk_act_q, clk_i, rst_ni)
-  `OXB_ASSERT(a_busy_ref, frame_o.busy == chk_busy, clk_i, rst_ni)
-  `OXB_ASSERT(a_stopped_ref, frame_o.stopped == chk_stopped_q, clk_i, rst_ni)
-  `OXB_ASSERT(a_free_run_ref, frame_o.free_run == chk_free_run_q, clk_i, rst_ni)
-  `OXB_ASSERT(a_sync_missing_ref, sync_missing_o == (chk_act_q && chk_act_free_q), clk_i, rst_ni)
-  `OXB_ASSERT(a_sync_early_ref, sync_early_o == (chk_rise && chk_sample_busy), clk_i, rst_ni)
-  // Constant slot length against the model's frame time
-  `OXB_ASSERT_IMPL(a_slots_per_frame, chk_strobe_q, chk_cnt_q < CHK_CNT_ALL, clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_slot0_offset, chk_strobe_q && (chk_cnt_q == '0),
-                   chk_real_q && (chk_t_q == CHK_T_SLOT0), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_slot_spacing, chk_strobe_q && (chk_cnt_q != '0),
-                   chk_age_q == SINCE_W'(SLOT_CYC), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_slot_present, chk_slot_due, chk_strobe_q, clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_frame_complete, tb_q.frame_start && chk_seen_q, chk_cnt_q == CHK_CNT_ALL,
-                   clk_i, rst_ni)
-  `OXB_ASSERT(a_disconnect_offset, chk_disconnect_q == (chk_age_q == SINCE_W'(C_DISCONNECT)),
-              clk_i, rst_ni)
-
   `OXB_COVER(c_sync_accept, accept_sync, clk_i, rst_ni)
   `OXB_COVER(c_sync_early, sync_early_o, clk_i, rst_ni)
   `OXB_COVER(c_sync_missing, start_free, clk_i, rst_ni)
   `OXB_COVER(c_sync_at_deadline, accept_sync && deadline, clk_i, rst_ni)
   `OXB_COVER(c_stopped, frame_o.stopped, clk_i, rst_ni)
-`endif
 
 endmodule

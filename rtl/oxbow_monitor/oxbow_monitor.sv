@@ -3,7 +3,16 @@
 // and spare requests), locked to the servo sync pulse.
 module oxbow_monitor
   import oxbow_monitor_pkg::*;
-(
+#(
+    parameter  int unsigned NUM_CH      = 16,           // channels, 1..16
+    parameter  int unsigned DAC_BITS    = 10,           // offset DAC bits, 4..12
+    parameter  int unsigned SETTLE_CYC  = 16,           // cycles per search step, 16..64
+    parameter  int unsigned SM_SETTINGS = 4,            // SM1/SM2 settings searched, 1..4
+    parameter  int unsigned TDC_TAPS    = 8,            // delay-line taps, 2..15
+    parameter  int unsigned SYNC_OFS    = 256,          // sync edge to slot 0 connect, 8..4095
+    parameter  int unsigned FIFO_DEPTH  = 32,           // result FIFO records, power of 2, 4..64
+    localparam int unsigned TRIM_W      = DAC_BITS + 1  // {sign, magnitude}
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              sync_i,
@@ -39,27 +48,39 @@ module oxbow_monitor
 );
   `include "oxbow_assert.svh"
 
-  // Elaboration-time range checks of the package parameters (spec section 2)
-  if (NUM_CH < 1 || NUM_CH > 16) begin : g_bad_num_ch
-    $error("NUM_CH %0d outside 1..16", NUM_CH);
+  // Elaboration-time range checks of the parameters (spec section 2); the
+  // maxima are the package's, to which the shared types are sized
+  localparam int unsigned NUM_CH_MIN = 1;
+  localparam int unsigned DAC_BITS_MIN = 4;
+  localparam int unsigned SETTLE_CYC_MIN = 16;
+  localparam int unsigned SM_SETTINGS_MIN = 1;
+  localparam int unsigned TDC_TAPS_MIN = 2;
+  localparam int unsigned SYNC_OFS_MIN = 8;
+  localparam int unsigned FIFO_DEPTH_MIN = 4;
+
+  if (NUM_CH < NUM_CH_MIN || NUM_CH > NUM_CH_MAX) begin : g_bad_num_ch
+    $error("NUM_CH %0d outside %0d..%0d", NUM_CH, NUM_CH_MIN, NUM_CH_MAX);
   end
-  if (DAC_BITS < 4 || DAC_BITS > 12) begin : g_bad_dac_bits
-    $error("DAC_BITS %0d outside 4..12", DAC_BITS);
+  if (DAC_BITS < DAC_BITS_MIN || DAC_BITS > DAC_BITS_MAX) begin : g_bad_dac_bits
+    $error("DAC_BITS %0d outside %0d..%0d", DAC_BITS, DAC_BITS_MIN, DAC_BITS_MAX);
   end
-  if (SETTLE_CYC < 16 || SETTLE_CYC > 64) begin : g_bad_settle
-    $error("SETTLE_CYC %0d outside 16..64", SETTLE_CYC);
+  if (SETTLE_CYC < SETTLE_CYC_MIN || SETTLE_CYC > SETTLE_CYC_MAX) begin : g_bad_settle
+    $error("SETTLE_CYC %0d outside %0d..%0d", SETTLE_CYC, SETTLE_CYC_MIN, SETTLE_CYC_MAX);
   end
-  if (SM_SETTINGS < 1 || SM_SETTINGS > 4) begin : g_bad_sm_settings
-    $error("SM_SETTINGS %0d outside 1..4", SM_SETTINGS);
+  if (SM_SETTINGS < SM_SETTINGS_MIN || SM_SETTINGS > SM_SETTINGS_MAX) begin : g_bad_sm_settings
+    $error("SM_SETTINGS %0d outside %0d..%0d", SM_SETTINGS, SM_SETTINGS_MIN, SM_SETTINGS_MAX);
   end
-  if (TDC_TAPS < 2 || TDC_TAPS > 15) begin : g_bad_taps
-    $error("TDC_TAPS %0d outside 2..15", TDC_TAPS);
+  if (TDC_TAPS < TDC_TAPS_MIN || TDC_TAPS > TDC_TAPS_MAX) begin : g_bad_taps
+    $error("TDC_TAPS %0d outside %0d..%0d", TDC_TAPS, TDC_TAPS_MIN, TDC_TAPS_MAX);
   end
-  if (SYNC_OFS < 8 || SYNC_OFS > 4095) begin : g_bad_sync_ofs
-    $error("SYNC_OFS %0d outside 8..4095", SYNC_OFS);
+  if (SYNC_OFS < SYNC_OFS_MIN || SYNC_OFS > SYNC_OFS_MAX) begin : g_bad_sync_ofs
+    $error("SYNC_OFS %0d outside %0d..%0d", SYNC_OFS, SYNC_OFS_MIN, SYNC_OFS_MAX);
   end
-  if (FIFO_DEPTH < 4 || FIFO_DEPTH > 64 || (FIFO_DEPTH & (FIFO_DEPTH - 1)) != 0) begin : g_bad_fifo
-    $error("FIFO_DEPTH %0d not a power of two in 4..64", FIFO_DEPTH);
+  if (FIFO_DEPTH < FIFO_DEPTH_MIN || FIFO_DEPTH > FIFO_DEPTH_MAX
+      || (FIFO_DEPTH & (FIFO_DEPTH - 1)) != 0) begin : g_bad_fifo
+    $error(
+        "FIFO_DEPTH %0d not a power of two in %0d..%0d", FIFO_DEPTH, FIFO_DEPTH_MIN, FIFO_DEPTH_MAX
+    );
   end
 
   logic                                      rst_n;
@@ -87,7 +108,13 @@ module oxbow_monitor
       .rst_no(rst_n)
   );
 
-  oxbow_frame_sched u_frame_sched (
+  oxbow_frame_sched #(
+      .NUM_CH     (NUM_CH),
+      .DAC_BITS   (DAC_BITS),
+      .SETTLE_CYC (SETTLE_CYC),
+      .SM_SETTINGS(SM_SETTINGS),
+      .SYNC_OFS   (SYNC_OFS)
+  ) u_frame_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .sync_i        (sync_i),
@@ -99,7 +126,9 @@ module oxbow_monitor
       .sync_missing_o(sync_missing)
   );
 
-  oxbow_afe_switch u_afe_switch (
+  oxbow_afe_switch #(
+      .NUM_CH(NUM_CH)
+  ) u_afe_switch (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .tb_i         (timebase),
@@ -109,7 +138,11 @@ module oxbow_monitor
       .slot_strobe_o(slot_strobe_o)
   );
 
-  oxbow_offset_search u_offset_search (
+  oxbow_offset_search #(
+      .DAC_BITS   (DAC_BITS),
+      .SETTLE_CYC (SETTLE_CYC),
+      .SM_SETTINGS(SM_SETTINGS)
+  ) u_offset_search (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
       .tb_i      (timebase),
@@ -121,7 +154,13 @@ module oxbow_monitor
       .result_o  (ofs_result)
   );
 
-  oxbow_delay_readout u_delay_readout (
+  oxbow_delay_readout #(
+      .NUM_CH     (NUM_CH),
+      .DAC_BITS   (DAC_BITS),
+      .SETTLE_CYC (SETTLE_CYC),
+      .SM_SETTINGS(SM_SETTINGS),
+      .TDC_TAPS   (TDC_TAPS)
+  ) u_delay_readout (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
       .tb_i       (timebase),
@@ -131,7 +170,10 @@ module oxbow_monitor
       .result_o   (dly_result)
   );
 
-  oxbow_trim_bank u_trim_bank (
+  oxbow_trim_bank #(
+      .NUM_CH  (NUM_CH),
+      .DAC_BITS(DAC_BITS)
+  ) u_trim_bank (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .tb_i         (timebase),
@@ -145,7 +187,9 @@ module oxbow_monitor
       .spare_event_o(spare_event)
   );
 
-  oxbow_result_path u_result_path (
+  oxbow_result_path #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_result_path (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .tb_i          (timebase),
@@ -162,7 +206,15 @@ module oxbow_monitor
       .error_event_o (error_event)
   );
 
-  oxbow_csr u_csr (
+  oxbow_csr #(
+      .NUM_CH     (NUM_CH),
+      .DAC_BITS   (DAC_BITS),
+      .SETTLE_CYC (SETTLE_CYC),
+      .SM_SETTINGS(SM_SETTINGS),
+      .TDC_TAPS   (TDC_TAPS),
+      .SYNC_OFS   (SYNC_OFS),
+      .FIFO_DEPTH (FIFO_DEPTH)
+  ) u_csr (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .avs_address_i      (avs_address_i),

@@ -1,38 +1,30 @@
-// oxbow_monitor_pkg: compile-time parameters, derived schedule constants, and the
-// types shared by every unit of the oxbow-monitor health-monitor engine.
-// The parameters are the block's configuration: edit them here, in one place.
+// oxbow_monitor_pkg: legal parameter maxima, fixed schedule constants, the
+// functions that derive the schedule from the parameters, and the types
+// shared by every unit of the oxbow-monitor health-monitor engine.
 package oxbow_monitor_pkg;
 
   // ---------------------------------------------------------------------------
-  // Parameters (defaults of the specification; legal ranges are checked in
-  // oxbow_monitor at elaboration)
+  // Legal maxima of the parameters of oxbow_monitor. Shared types are sized to
+  // these, so units of one configuration connect with the same types.
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_CH = 16;  // channels, 1..16
-  localparam int unsigned DAC_BITS = 10;  // offset DAC bits, 4..12
-  localparam int unsigned SETTLE_CYC = 16;  // cycles per search step, 16..64
-  localparam int unsigned SM_SETTINGS = 4;  // SM1/SM2 settings searched, 1..4
-  localparam int unsigned TDC_TAPS = 8;  // delay-line taps, 2..15
-  localparam int unsigned SYNC_OFS = 256;  // sync edge to slot 0 connect, 8..4095
-  localparam int unsigned FIFO_DEPTH = 32;  // result FIFO records, power of 2, 4..64
+  localparam int unsigned NUM_CH_MAX = 16;
+  localparam int unsigned DAC_BITS_MAX = 12;
+  localparam int unsigned SETTLE_CYC_MAX = 64;
+  localparam int unsigned SM_SETTINGS_MAX = 4;
+  localparam int unsigned TDC_TAPS_MAX = 15;
+  localparam int unsigned SYNC_OFS_MAX = 4095;
+  localparam int unsigned FIFO_DEPTH_MAX = 64;
 
   // ---------------------------------------------------------------------------
-  // Derived schedule constants (cycles of clk_i)
+  // Fixed schedule constants (cycles of clk_i)
   // ---------------------------------------------------------------------------
-  localparam int unsigned STEP_CYC = SETTLE_CYC;
-  localparam int unsigned STEPS = SM_SETTINGS * 2 * DAC_BITS;
   localparam int unsigned CONNECT_CYC = 32;
   localparam int unsigned REPORT_CYC = 32;
-  localparam int unsigned SLOT_CYC = CONNECT_CYC + STEPS * STEP_CYC + REPORT_CYC;
-  localparam int unsigned FRAME_CYC = NUM_CH * SLOT_CYC;
-  localparam int unsigned FRAME_BUSY = SYNC_OFS + FRAME_CYC;
-
-  // Slot-cycle positions of the fixed events (slot cycle c, see the spec)
   localparam int unsigned C_CONNECT = 0;
   localparam int unsigned C_FIRST_STEP = CONNECT_CYC;
-  localparam int unsigned C_DISCONNECT = CONNECT_CYC + STEPS * STEP_CYC;  // 1312
-  localparam int unsigned C_PUSH_OFS = C_DISCONNECT + 4;  // offset record push, trim update
-  localparam int unsigned C_PUSH_DLY = C_DISCONNECT + 5;  // delay record push
-  localparam int unsigned C_TRIM_UPD = C_PUSH_OFS;
+  // Report events, slot cycles after the disconnect
+  localparam int unsigned PUSH_OFS_AFTER = 4;  // offset record push, trim update
+  localparam int unsigned PUSH_DLY_AFTER = 5;  // delay record push
 
   // Synchronizer latency absorbed by frame_sched: it acts on a sync sampled
   // at t = 0 at edge t = SYNC_LAT; the frame-start edge (shadow transfer,
@@ -40,41 +32,91 @@ package oxbow_monitor_pkg;
   localparam int unsigned SYNC_LAT = 2;
   localparam int unsigned T_FRAME_START = SYNC_LAT + 1;
 
-  // Comparator: the decision logic takes synchronized samples at these step
-  // cycles (the pin was sampled two edges earlier). The last sample is taken
-  // at the step's last edge so the decision is ready for the next step.
-  localparam int unsigned SAMPLE_LAST = STEP_CYC - 1;  // step cycle 15
-
-  // Delay readout: latest slot cycle at which a synchronized finish edge is
-  // accepted, so the capture (one edge later) lands before the disconnect.
+  // Delay readout: the capture lands one edge after the synchronized finish
+  // edge; the early-finish check is at the edge the synchronizer first shows
+  // the level sampled at the connect.
   localparam int unsigned DM_CAPTURE_DLY = 1;
-  localparam int unsigned DM_FIRST_CHECK = SYNC_LAT;  // early-finish check edge
-  localparam int unsigned DM_TIMEOUT_MAX = C_DISCONNECT - DM_CAPTURE_DLY - 1;  // 1310
+  localparam int unsigned DM_FIRST_CHECK = SYNC_LAT;
 
   // ---------------------------------------------------------------------------
-  // Widths
+  // Derived constants: one formula each, evaluated by every unit from its
+  // parameters
   // ---------------------------------------------------------------------------
-  localparam int unsigned CH_W = 4;  // channel field of the record
-  localparam int unsigned SLOT_CYC_W = $clog2(SLOT_CYC);
-  localparam int unsigned STEP_IDX_W = $clog2(STEPS + 1);
-  localparam int unsigned STEP_CYC_W = $clog2(STEP_CYC);
+  function automatic int unsigned steps(int unsigned dac_bits, int unsigned sm_settings);
+    return sm_settings * 2 * dac_bits;
+  endfunction
+
+  function automatic int unsigned c_disconnect(int unsigned dac_bits, int unsigned settle_cyc,
+                                               int unsigned sm_settings);
+    return CONNECT_CYC + steps(dac_bits, sm_settings) * settle_cyc;
+  endfunction
+
+  function automatic int unsigned slot_cyc(int unsigned dac_bits, int unsigned settle_cyc,
+                                           int unsigned sm_settings);
+    return c_disconnect(dac_bits, settle_cyc, sm_settings) + REPORT_CYC;
+  endfunction
+
+  function automatic int unsigned c_push_ofs(int unsigned dac_bits, int unsigned settle_cyc,
+                                             int unsigned sm_settings);
+    return c_disconnect(dac_bits, settle_cyc, sm_settings) + PUSH_OFS_AFTER;
+  endfunction
+
+  function automatic int unsigned c_push_dly(int unsigned dac_bits, int unsigned settle_cyc,
+                                             int unsigned sm_settings);
+    return c_disconnect(dac_bits, settle_cyc, sm_settings) + PUSH_DLY_AFTER;
+  endfunction
+
+  function automatic int unsigned frame_cyc(int unsigned num_ch, int unsigned dac_bits,
+                                            int unsigned settle_cyc, int unsigned sm_settings);
+    return num_ch * slot_cyc(dac_bits, settle_cyc, sm_settings);
+  endfunction
+
+  function automatic int unsigned frame_busy(int unsigned num_ch, int unsigned dac_bits,
+                                             int unsigned settle_cyc, int unsigned sm_settings,
+                                             int unsigned sync_ofs);
+    return sync_ofs + frame_cyc(num_ch, dac_bits, settle_cyc, sm_settings);
+  endfunction
+
+  // Latest slot cycle at which a synchronized finish edge is accepted, so the
+  // capture (one edge later) lands before the disconnect
+  function automatic int unsigned dm_timeout_max(int unsigned dac_bits, int unsigned settle_cyc,
+                                                 int unsigned sm_settings);
+    return c_disconnect(dac_bits, settle_cyc, sm_settings) - DM_CAPTURE_DLY - 1;
+  endfunction
+
+  // Reset values that scale with the DAC: TRIM_LIMIT = floor(1000 x 2^DAC_BITS
+  // / 1024), FLOOR_CODE = min(20, 2^DAC_BITS - 1)
+  function automatic int unsigned trim_limit_rst(int unsigned dac_bits);
+    return (1000 << dac_bits) >> 10;
+  endfunction
+
+  function automatic int unsigned floor_code_rst(int unsigned dac_bits);
+    return ((1 << dac_bits) - 1 < 20) ? (1 << dac_bits) - 1 : 20;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Widths, sized to the legal maxima
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CH_W = 4;  // slot index, record channel field
+  localparam int unsigned SLOT_CYC_W = 13;  // slot cycle, SLOT_CYC up to 6,208
+  localparam int unsigned STEP_IDX_W = 7;  // step index, up to 96 steps
+  localparam int unsigned STEP_CYC_W = 6;  // step cycle, STEP_CYC up to 64
   localparam int unsigned SET_W = 2;  // SM setting index
-  localparam int unsigned PERIOD_W = 24;  // FRAME_PERIOD register
-  localparam int unsigned TIMEOUT_W = 11;  // DM_TIMEOUT register
+  localparam int unsigned STEP_BIT_W = 4;  // bit under trial, up to 11
+  localparam int unsigned SM_W = 3;  // {SM3, SM2, SM1}
+  localparam int unsigned BETA_W = DAC_BITS_MAX;  // beta fields, upper bits zero
+  localparam int unsigned PERIOD_W = 24;  // FRAME_PERIOD, FRAME_BUSY up to 103,423
+  localparam int unsigned TIMEOUT_W = 13;  // DM_TIMEOUT, DM_TIMEOUT_MAX up to 6,174
   localparam int unsigned TAPS_W = 4;  // decoded taps 0..TDC_TAPS
   localparam int unsigned FRAME_NUM_W = 16;
   localparam int unsigned DROP_CNT_W = 16;
-  localparam int unsigned TRIM_W = DAC_BITS + 1;  // {sign, magnitude}
   localparam int unsigned CSR_AW = 6;  // Avalon-MM word address bits
   localparam int unsigned REC_W = 64;
 
   // ---------------------------------------------------------------------------
-  // Reset values of the shadowed registers
+  // Reset values of the shadowed registers that do not scale
   // ---------------------------------------------------------------------------
   localparam logic [PERIOD_W-1:0] FRAME_PERIOD_RST = PERIOD_W'(25_000);  // 2 kHz servo
-  localparam logic [DAC_BITS-1:0] TRIM_LIMIT_RST = DAC_BITS'(1000);
-  localparam logic [TIMEOUT_W-1:0] DM_TIMEOUT_RST = TIMEOUT_W'(DM_TIMEOUT_MAX);
-  localparam logic [DAC_BITS-1:0] FLOOR_CODE_RST = DAC_BITS'(20);  // 200 uV at 10 uV/LSB
   localparam logic [15:0] SM_TABLE_RST = 16'h3210;  // setting i: SM1=i[0], SM2=i[1]
 
   localparam logic [15:0] ID_BLOCK = 16'h4F58;  // "OX"
@@ -102,6 +144,7 @@ package oxbow_monitor_pkg;
   localparam logic [CSR_AW-1:0] A_FRAME_NUM = 6'h0F;
   localparam logic [CSR_AW-1:0] A_DROP_CNT = 6'h10;
   localparam logic [CSR_AW-1:0] A_SPARE = 6'h11;
+  localparam logic [CSR_AW-1:0] A_PARAM3 = 6'h12;
   localparam logic [CSR_AW-1:0] A_TRIM0 = 6'h20;  // TRIM[k] at A_TRIM0 + k
 
   // STATUS / IRQ_EN bit positions
@@ -138,9 +181,9 @@ package oxbow_monitor_pkg;
 
   typedef enum logic [1:0] {
     PH_IDLE    = 2'd0,  // outside the slots of a frame
-    PH_CONNECT = 2'd1,  // c = 0 .. 31
-    PH_SEARCH  = 2'd2,  // c = 32 .. 1311
-    PH_REPORT  = 2'd3   // c = 1312 .. 1343
+    PH_CONNECT = 2'd1,  // c = 0 .. C_FIRST_STEP - 1
+    PH_SEARCH  = 2'd2,  // c = C_FIRST_STEP .. C_DISCONNECT - 1
+    PH_REPORT  = 2'd3   // c = C_DISCONNECT .. SLOT_CYC - 1
   } slot_phase_e;
 
   // Decision filter setting (CTRL.FILTER); the reserved code acts as 5 samples
@@ -157,7 +200,7 @@ package oxbow_monitor_pkg;
 
   // Timebase from frame_sched. Registered; the value held between edges n and
   // n+1 describes edge n+1, so a unit that registers on a strobe acts exactly
-  // at the scheduled edge.
+  // at the scheduled edge. The step fields are zero outside the search phase.
   typedef struct packed {
     logic                  frame_start;  // edge t = T_FRAME_START of a new frame
     logic                  in_slot;      // edge lies in a slot (slot_idx, slot_cyc valid)
@@ -167,6 +210,9 @@ package oxbow_monitor_pkg;
     logic                  connect;      // c == C_CONNECT (slot strobe)
     logic                  step_start;   // c == C_FIRST_STEP + STEP_CYC*j
     logic [STEP_IDX_W-1:0] step_idx;     // j of the step the edge lies in
+    logic [SET_W-1:0]      step_set;     // SM setting m of step j
+    logic                  step_sign;    // S of step j (0 first, then 1)
+    logic [STEP_BIT_W-1:0] step_bit;     // bit b under trial, DAC_BITS-1 .. 0
     logic [STEP_CYC_W-1:0] step_cyc;     // cycle of the step, 0 .. STEP_CYC-1
     logic                  disconnect;   // c == C_DISCONNECT
     logic                  push_ofs;     // c == C_PUSH_OFS
@@ -174,25 +220,28 @@ package oxbow_monitor_pkg;
     logic                  trim_upd;     // c == C_TRIM_UPD
   } timebase_t;
 
-  // Active configuration bank (copied from the shadow bank at frame start)
+  // Active configuration bank (copied from the shadow bank at frame start).
+  // Mask bits from NUM_CH up, beta-code bits from DAC_BITS up and SM table
+  // entries from SM_SETTINGS up are zero.
   typedef struct packed {
-    filter_e                     filter;
-    logic [PERIOD_W-1:0]         frame_period;
-    logic [NUM_CH-1:0]           ofs_mask;
-    logic [NUM_CH-1:0]           dly_mask;
-    logic [NUM_CH-1:0]           recal_mask;
-    logic [DAC_BITS-1:0]         trim_limit;
-    logic [TIMEOUT_W-1:0]        dm_timeout;
-    logic [DAC_BITS-1:0]         floor_code;
-    logic [SM_SETTINGS-1:0][2:0] sm_table;      // {SM3, SM2, SM1} per setting
+    filter_e                              filter;
+    logic [PERIOD_W-1:0]                  frame_period;
+    logic [NUM_CH_MAX-1:0]                ofs_mask;
+    logic [NUM_CH_MAX-1:0]                dly_mask;
+    logic [NUM_CH_MAX-1:0]                recal_mask;
+    logic [BETA_W-1:0]                    trim_limit;
+    logic [TIMEOUT_W-1:0]                 dm_timeout;
+    logic [BETA_W-1:0]                    floor_code;
+    logic [SM_SETTINGS_MAX-1:0][SM_W-1:0] sm_table;      // {SM3, SM2, SM1} per setting
   } cfg_t;
 
-  // Offset search outcome, valid from slot cycle C_DISCONNECT + 2 to the next connect
+  // Offset search outcome, valid from slot cycle C_DISCONNECT + 2 to the next
+  // connect; beta bits from DAC_BITS up are zero
   typedef struct packed {
-    ofs_status_e         status;
-    logic [DAC_BITS-1:0] beta;
-    logic                sign;
-    logic [SET_W-1:0]    setting;
+    ofs_status_e       status;
+    logic [BETA_W-1:0] beta;
+    logic              sign;
+    logic [SET_W-1:0]  setting;
   } ofs_result_t;
 
   // Delay readout outcome, valid from slot cycle C_DISCONNECT + 2 to the next connect

@@ -2,7 +2,11 @@
 // over settings x signs x bits, decision filter and outcome classification.
 module oxbow_offset_search
   import oxbow_monitor_pkg::*;
-(
+#(
+    parameter int unsigned DAC_BITS    = 10,
+    parameter int unsigned SETTLE_CYC  = 16,
+    parameter int unsigned SM_SETTINGS = 4
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  timebase_t                  tb_i,
@@ -19,9 +23,10 @@ module oxbow_offset_search
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  // Steps of one setting (both signs) and of one sign's search
-  localparam logic [STEP_IDX_W-1:0] SETTING_STEPS = STEP_IDX_W'(2 * DAC_BITS);
-  localparam logic [STEP_IDX_W-1:0] SEARCH_STEPS = STEP_IDX_W'(DAC_BITS);
+  // Comparator: the decision logic takes synchronized samples at the last
+  // cycles of a step (the pin was sampled two edges earlier). The last sample
+  // is taken at the step's last edge so the decision is ready for the next step.
+  localparam int unsigned SAMPLE_LAST = SETTLE_CYC - 1;
 
   // Decision filter: samples per step and the majority that decides a 1
   localparam int unsigned SAMPLES_1 = 1;
@@ -38,7 +43,8 @@ module oxbow_offset_search
 
   localparam logic [DAC_BITS-1:0] CODE_ZERO = '0;
   localparam logic [DAC_BITS-1:0] CODE_FULL = '1;
-  localparam logic [DAC_BITS-1:0] TRIAL_MSB = DAC_BITS'(1) << (DAC_BITS - 1);
+  localparam logic [BETA_W-1:0] BETA_ZERO = '0;
+  localparam logic [DAC_BITS-1:0] TRIAL_UNIT = DAC_BITS'(1);
   localparam logic [SET_W-1:0] SETTING_FIRST = '0;
   localparam logic [SET_W-1:0] SETTING_LAST = SET_W'(SM_SETTINGS - 1);
   localparam logic SIGN_POS = 1'b0;
@@ -95,22 +101,18 @@ module oxbow_offset_search
   ofs_result_t                    result_q;
 
   // ---------------------------------------------------------------------------
-  // Step decode from the timebase: step j searches setting j / (2 DAC_BITS),
-  // sign (j / DAC_BITS) mod 2, bit DAC_BITS - 1 - (j mod DAC_BITS)
+  // Step decode: the timebase counts the setting, sign and bit of each step;
+  // the bit under trial is decoded to one-hot
   // ---------------------------------------------------------------------------
   logic                           in_search;
-  logic        [  STEP_IDX_W-1:0] step_in_setting;
-  logic        [  STEP_IDX_W-1:0] step_in_search;
   logic        [       SET_W-1:0] step_set;
   logic                           step_sign;
   logic        [    DAC_BITS-1:0] step_bit;
 
-  assign in_search       = tb_i.in_slot && (tb_i.phase == PH_SEARCH);
-  assign step_in_setting = tb_i.step_idx % SETTING_STEPS;
-  assign step_sign       = (step_in_setting >= SEARCH_STEPS);
-  assign step_in_search  = step_sign ? (step_in_setting - SEARCH_STEPS) : step_in_setting;
-  assign step_set        = SET_W'(tb_i.step_idx / SETTING_STEPS);
-  assign step_bit        = TRIAL_MSB >> step_in_search;
+  assign in_search = tb_i.in_slot && (tb_i.phase == PH_SEARCH);
+  assign step_set  = tb_i.step_set;
+  assign step_sign = tb_i.step_sign;
+  assign step_bit  = TRIAL_UNIT << tb_i.step_bit;
 
   // ---------------------------------------------------------------------------
   // Decision filter: count the synchronized ones over the window, majority
@@ -241,40 +243,45 @@ module oxbow_offset_search
   always_comb begin
     result_d = result_q;
     if (classify_q && active_q) begin
-      if (found_q && (end_set_q == SETTING_FIRST) && (end_code_q < cfg_i.floor_code)) begin
+      if (found_q && (end_set_q == SETTING_FIRST) && (BETA_W'(end_code_q) < cfg_i.floor_code)) begin
         result_d = '{
             status: OFS_BELOW_FLOOR,
-            beta: end_code_q,
+            beta: BETA_W'(end_code_q),
             sign: end_sign_q,
             setting: end_set_q
         };
       end else if (found_q) begin
-        result_d = '{status: OFS_OK, beta: end_code_q, sign: end_sign_q, setting: end_set_q};
+        result_d = '{
+            status: OFS_OK,
+            beta: BETA_W'(end_code_q),
+            sign: end_sign_q,
+            setting: end_set_q
+        };
       end else if (all_zero_q) begin
         result_d = '{
             status: OFS_BELOW_FLOOR,
-            beta: CODE_ZERO,
+            beta: BETA_ZERO,
             sign: SIGN_POS,
             setting: SETTING_FIRST
         };
       end else if (!any_zero_q) begin
         result_d = '{
             status: OFS_STUCK_HIGH,
-            beta: end_code_q,
+            beta: BETA_W'(end_code_q),
             sign: SIGN_NEG,
             setting: SETTING_LAST
         };
       end else if (!any_one_q) begin
         result_d = '{
             status: OFS_STUCK_LOW,
-            beta: end_code_q,
+            beta: BETA_W'(end_code_q),
             sign: SIGN_NEG,
             setting: SETTING_LAST
         };
       end else begin
         result_d = '{
             status: OFS_NO_SOLUTION,
-            beta: end_code_q,
+            beta: BETA_W'(end_code_q),
             sign: SIGN_NEG,
             setting: SETTING_LAST
         };
@@ -300,7 +307,7 @@ module oxbow_offset_search
       end_sign_q  <= SIGN_POS;
       end_set_q   <= SETTING_FIRST;
       classify_q  <= 1'b0;
-      result_q    <= '{status: OFS_OK, beta: CODE_ZERO, sign: SIGN_POS, setting: SETTING_FIRST};
+      result_q    <= '{status: OFS_OK, beta: BETA_ZERO, sign: SIGN_POS, setting: SETTING_FIRST};
     end else begin
       beta_q      <= beta_d;
       sign_q      <= sign_d;
@@ -332,6 +339,7 @@ module oxbow_offset_search
   assign unused_inputs = ^{
           tb_i.frame_start,
           tb_i.slot_cyc,
+          tb_i.step_idx,
           tb_i.push_ofs,
           tb_i.push_dly,
           tb_i.trim_upd,

@@ -2,7 +2,9 @@
 // Avalon-ST source. The schedule never waits for the sink.
 module oxbow_result_path
   import oxbow_monitor_pkg::*;
-(
+#(
+    parameter int unsigned FIFO_DEPTH = 32  // records, power of two
+) (
     input logic clk_i,
     input logic rst_ni,
     input timebase_t tb_i,
@@ -67,7 +69,7 @@ module oxbow_result_path
       push_record.status  = ofs_result_i.status;
       push_record.setting = ofs_result_i.setting;
       push_record.sign    = ofs_result_i.sign;
-      push_record.beta    = $bits(push_record.beta)'(ofs_result_i.beta);
+      push_record.beta    = ofs_result_i.beta;
     end
   end
 

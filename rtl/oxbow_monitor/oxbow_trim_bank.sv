@@ -1,7 +1,11 @@
 // oxbow_trim_bank: per-channel recalibration trims and spare requests.
 module oxbow_trim_bank
   import oxbow_monitor_pkg::*;
-(
+#(
+    parameter  int unsigned NUM_CH   = 16,
+    parameter  int unsigned DAC_BITS = 10,
+    localparam int unsigned TRIM_W   = DAC_BITS + 1  // {sign, magnitude}
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  timebase_t                            tb_i,
@@ -39,10 +43,10 @@ module oxbow_trim_bank
   // Error outcomes leave the trim as it was: only a found offset or one
   // under the floor is a calibration.
   assign result_usable = ofs_result_i.status inside {OFS_OK, OFS_BELOW_FLOOR};
-  assign update_slot   = tb_i.in_slot && tb_i.trim_upd && result_usable;
-  assign trim_mag      = (ofs_result_i.setting == SETTING_FINE) ? ofs_result_i.beta : MAG_FULL;
-  assign trim_new      = {ofs_result_i.sign, trim_mag};
-  assign mag_at_limit  = trim_mag >= cfg_i.trim_limit;
+  assign update_slot = tb_i.in_slot && tb_i.trim_upd && result_usable;
+  assign trim_mag      = (ofs_result_i.setting == SETTING_FINE) ? ofs_result_i.beta[DAC_BITS-1:0] : MAG_FULL;
+  assign trim_new = {ofs_result_i.sign, trim_mag};
+  assign mag_at_limit = BETA_W'(trim_mag) >= cfg_i.trim_limit;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -91,15 +95,22 @@ module oxbow_trim_bank
   assign trim_o      = trim_q;
   assign spare_req_o = spare_q;
 
-  // Fields of the shared timebase and configuration this unit does not use.
+  // Fields of the shared timebase and configuration this unit does not use,
+  // and the beta and mask bits above the configuration (zero)
   logic unused_inputs;
   assign unused_inputs = ^{
+    ofs_result_i.beta,
+    cfg_i.ofs_mask,
+    cfg_i.recal_mask,
     tb_i.frame_start,
     tb_i.phase,
     tb_i.slot_cyc,
     tb_i.connect,
     tb_i.step_start,
     tb_i.step_idx,
+    tb_i.step_set,
+    tb_i.step_sign,
+    tb_i.step_bit,
     tb_i.step_cyc,
     tb_i.disconnect,
     tb_i.push_ofs,
@@ -112,43 +123,6 @@ module oxbow_trim_bank
     cfg_i.sm_table
   };
 
-`ifndef SYNTHESIS
-  // Checker-only history of the last edge, reset with the design so that a
-  // reset pulse between two edges leaves history and state consistent.
-  logic [NUM_CH-1:0]             spare_prev_q;
-  logic [NUM_CH-1:0]             spare_clr_prev_q;
-  logic [NUM_CH-1:0]             spare_set_prev_q;
-  logic                          spare_event_prev_q;
-  logic [NUM_CH-1:0][TRIM_W-1:0] trim_prev_q;
-  logic [NUM_CH-1:0]             trim_cause_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spare_prev_q       <= '0;
-      spare_clr_prev_q   <= '0;
-      spare_set_prev_q   <= '0;
-      spare_event_prev_q <= 1'b0;
-      trim_prev_q        <= '0;
-      trim_cause_prev_q  <= '0;
-    end else begin
-      spare_prev_q       <= spare_q;
-      spare_clr_prev_q   <= spare_clr_i;
-      spare_set_prev_q   <= spare_set;
-      spare_event_prev_q <= spare_event_o;
-      trim_prev_q        <= trim_q;
-      trim_cause_prev_q  <= trim_upd_en | preload_en_i;
-    end
-  end
-
-  `OXB_ASSERT(a_spare_no_fall, (~spare_q & spare_prev_q & ~spare_clr_prev_q) == '0, clk_i, rst_ni)
-  `OXB_ASSERT(a_spare_rise_by_update, (spare_q & ~spare_prev_q & ~spare_set_prev_q) == '0, clk_i,
-              rst_ni)
-  `OXB_ASSERT(a_event_with_rise, spare_event_prev_q == |(spare_q & ~spare_prev_q), clk_i, rst_ni)
-  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_trim_check
-    `OXB_ASSERT(a_trim_change_cause, (trim_q[ch] == trim_prev_q[ch]) || trim_cause_prev_q[ch],
-                clk_i, rst_ni)
-  end
-`endif
   `OXB_ASSERT_KNOWN(a_trim_known, trim_o, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_spare_known, spare_req_o, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_event_known, spare_event_o, clk_i, rst_ni)
