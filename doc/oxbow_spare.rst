@@ -796,7 +796,9 @@ addr name         bits    access reset      meaning
 ==== ============ ======= ====== ========== ===================================
 
 Fields for channels >= NUM_CH and spares >= NUM_SPARE read 0, and in the
-pool, map and state views a job field reads 0 when no job runs.
+pool, map and state views a job field reads 0 when no job runs. A job's
+unused spare field reads 0 as well (STATUS new spare of a RESTORE, old spare
+of a REPLACE): ``seq`` holds 0 there.
 
 Commands. A CMD write with lanes 0 and 1 both enabled and op != 0 issues one
 command (``cmd_valid`` from the write edge); any other CMD write is ignored.

@@ -249,4 +249,132 @@ module oxbow_spare
       .irq_o              (irq_o)
   );
 
+  // ---------------------------------------------------------------------------
+  // Assertions across units: switchovers at the strobe, dead window and
+  // readiness against the job's timing copies
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int unsigned CHK_RUN_W = TIME_W + 2;
+  localparam logic [CHK_RUN_W-1:0] CHK_RUN_MAX = '1;
+
+  // The job's copies: the active bank as held before the dispatch edge
+  logic [TIME_W-1:0] chk_warmup_q;
+  logic [TIME_W-1:0] chk_settle_q;
+  logic [TIME_W-1:0] chk_dead_q;
+  logic [NUM_CH-1:0] chk_pri_out_iso_prev_q;
+  logic [NUM_SPARE-1:0] chk_sp_out_en_prev_q;
+  logic [NUM_SPARE-1:0][NUM_CH-1:0] chk_sp_out_sel_prev_q;
+  logic [NUM_CH-1:0] chk_undriven;
+  logic [NUM_CH-1:0][CHK_RUN_W-1:0] chk_undriven_run_q;
+  logic [NUM_CH-1:0][CHK_RUN_W-1:0] chk_pri_pwr_run_q;
+  logic [NUM_CH-1:0][CHK_RUN_W-1:0] chk_pri_in_run_q;
+  logic [NUM_SPARE-1:0][CHK_RUN_W-1:0] chk_sp_pwr_run_q;
+  logic [NUM_SPARE-1:0][CHK_RUN_W-1:0] chk_sp_in_run_q;
+  logic [NUM_SPARE-1:0][NUM_CH-1:0] chk_sp_in_sel_prev_q;
+  logic chk_break;
+  logic chk_make;
+  logic chk_out_change;
+  logic chk_strobe_taken;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      chk_undriven[ch] = pri_out_iso_o[ch];
+      for (int sp = 0; sp < NUM_SPARE; sp++) begin
+        if (sp_out_en_o[sp] && sp_out_sel_o[sp][ch]) begin
+          chk_undriven[ch] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Run lengths: cycles a condition has held before the current edge
+  function automatic logic [CHK_RUN_W-1:0] chk_run(logic level, logic [CHK_RUN_W-1:0] run);
+    if (!level) begin
+      return '0;
+    end
+    return (run == CHK_RUN_MAX) ? run : run + CHK_RUN_W'(1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_warmup_q <= WARMUP_RST;
+      chk_settle_q <= SETTLE_RST;
+      chk_dead_q <= DEADTIME_RST;
+      chk_pri_out_iso_prev_q <= '0;
+      chk_sp_out_en_prev_q <= '0;
+      chk_sp_out_sel_prev_q <= '0;
+      chk_undriven_run_q <= '0;
+      chk_pri_pwr_run_q <= '0;
+      chk_pri_in_run_q <= '0;
+      chk_sp_pwr_run_q <= '0;
+      chk_sp_in_run_q <= '0;
+      chk_sp_in_sel_prev_q <= '0;
+    end else begin
+      if (seq.state == SEQ_IDLE) begin
+        chk_warmup_q <= timing_active.warmup;
+        chk_settle_q <= timing_active.settle;
+        chk_dead_q   <= timing_active.deadtime;
+      end
+      chk_pri_out_iso_prev_q <= pri_out_iso_o;
+      chk_sp_out_en_prev_q   <= sp_out_en_o;
+      chk_sp_out_sel_prev_q  <= sp_out_sel_o;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        chk_undriven_run_q[ch] <= chk_run(chk_undriven[ch], chk_undriven_run_q[ch]);
+        chk_pri_pwr_run_q[ch]  <= chk_run(!pri_pwr_dn_o[ch], chk_pri_pwr_run_q[ch]);
+        chk_pri_in_run_q[ch]   <= chk_run(!pri_in_iso_o[ch], chk_pri_in_run_q[ch]);
+      end
+      for (int sp = 0; sp < NUM_SPARE; sp++) begin
+        chk_sp_pwr_run_q[sp] <= chk_run(sp_pwr_en_o[sp], chk_sp_pwr_run_q[sp]);
+        chk_sp_in_run_q[sp] <= chk_run(
+            sp_in_en_o[sp] && (sp_in_sel_o[sp] == chk_sp_in_sel_prev_q[sp] ||
+                               chk_sp_in_run_q[sp] == '0),
+            chk_sp_in_run_q[sp]
+        );
+        chk_sp_in_sel_prev_q[sp] <= sp_in_sel_o[sp];
+      end
+    end
+  end
+
+  // A break releases a source from its node, a make connects one
+  assign chk_break = ((pri_out_iso_o & ~chk_pri_out_iso_prev_q) != '0) ||
+      ((~sp_out_en_o & chk_sp_out_en_prev_q) != '0);
+  assign chk_make = ((~pri_out_iso_o & chk_pri_out_iso_prev_q) != '0) ||
+      ((sp_out_en_o & ~chk_sp_out_en_prev_q) != '0);
+  assign chk_out_change = (pri_out_iso_o != chk_pri_out_iso_prev_q) ||
+      (sp_out_en_o != chk_sp_out_en_prev_q) || (sp_out_sel_o != chk_sp_out_sel_prev_q);
+  assign chk_strobe_taken = sync_strobe || (free_strobe && ctrl_force);
+
+  // Switchovers only at the strobe: the break one edge after the sequencer
+  // took a strobe in WAIT, the make DEADTIME edges after the break
+  `OXB_ASSERT_IMPL(a_break_at_strobe, chk_break, ($past(seq.state) == SEQ_DEAD) && ($past
+                   (seq.state, 2) == SEQ_WAIT) && $past(chk_strobe_taken, 2), clk_i, rst_n)
+  `OXB_ASSERT_IMPL(a_make_after_dead, chk_make, $past(seq.state) == SEQ_OUT, clk_i, rst_n)
+  `OXB_ASSERT_IMPL(a_out_change_at_switchover, chk_out_change, (($past(seq.state)
+                   == SEQ_DEAD) && ($past(seq.state, 2) == SEQ_WAIT)) || ($past(seq.state)
+                   == SEQ_OUT), clk_i, rst_n)
+  `OXB_ASSERT_IMPL(a_forced_only_with_force, chk_break && !$past(sync_strobe, 2),
+                   $past(free_strobe && ctrl_force, 2), clk_i, rst_n)
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_node_checks
+    // The dead window lasts exactly the job's DEADTIME
+    `OXB_ASSERT_IMPL(a_dead_window_bound, chk_undriven[ch],
+                     chk_undriven_run_q[ch] < CHK_RUN_W'(chk_dead_q), clk_i, rst_n)
+    `OXB_ASSERT_IMPL(a_dead_window_exact, !chk_undriven[ch] && $past(chk_undriven[ch]),
+                     chk_undriven_run_q[ch] == CHK_RUN_W'(chk_dead_q), clk_i, rst_n)
+    // A primary made onto its node by a restore has warmed up and settled
+    `OXB_ASSERT_IMPL(a_primary_ready_at_make, !pri_out_iso_o[ch] && $past(pri_out_iso_o[ch]),
+                     (chk_pri_pwr_run_q[ch] >= CHK_RUN_W'(chk_warmup_q) + CHK_RUN_W'(
+                     chk_settle_q)) && (chk_pri_in_run_q[ch] >= CHK_RUN_W'(chk_settle_q)),
+                     clk_i, rst_n)
+  end
+
+  for (genvar sp = 0; sp < NUM_SPARE; sp++) begin : g_spare_checks
+    // A spare made onto a node has warmed up and settled on that sensor
+    `OXB_ASSERT_IMPL(a_spare_ready_at_make, sp_out_en_o[sp] && !$past(sp_out_en_o[sp]),
+                     (chk_sp_pwr_run_q[sp] >= CHK_RUN_W'(chk_warmup_q) + CHK_RUN_W'(
+                     chk_settle_q)) && (chk_sp_in_run_q[sp] >= CHK_RUN_W'(chk_settle_q)),
+                     clk_i, rst_n)
+  end
+`endif
+
 endmodule

@@ -39,35 +39,302 @@ module oxbow_spare_csr
 
   `include "oxbow_assert.svh"
 
-  // body follows the specification section 13
-  logic unused_skeleton;
-  assign unused_skeleton = ^{
-    clk_i,
-    rst_ni,
-    avs_address_i,
-    avs_read_i,
-    avs_write_i,
-    avs_writedata_i,
-    avs_byteenable_i,
-    seq_i,
-    sync_missing_i,
-    events_i,
-    cmd_status_i,
-    ch_state_i,
-    map_i,
-    pool_i,
-    retire_queued_i
+  localparam int unsigned LANE_W = 8;
+  localparam int unsigned VIEW_W = 2 * DATA_W;  // MAP and CH_STATE: two words each
+  localparam int unsigned QUEUE_DEPTH = queue_depth(NUM_CH, NUM_SPARE);
+
+  localparam logic [DATA_W-1:0] PARAM_WORD = {
+    PARAM_FIELD_W'(DONE_LAT_C),
+    PARAM_FIELD_W'(QUEUE_DEPTH),
+    PARAM_FIELD_W'(NUM_SPARE),
+    PARAM_FIELD_W'(NUM_CH)
   };
-  assign avs_readdata_o = '0;
-  assign avs_readdatavalid_o = 1'b0;
+
+  // Byte lanes of a write: each lane replaces only its own eight bits
+  function automatic logic [DATA_W-1:0] lane_mask(logic [BE_W-1:0] byteenable);
+    logic [DATA_W-1:0] mask;
+    for (int lane = 0; lane < BE_W; lane++) begin
+      mask[LANE_W*lane+:LANE_W] = {LANE_W{byteenable[lane]}};
+    end
+    return mask;
+  endfunction
+
+  // Merge the enabled lanes of a write into a register's current image
+  function automatic logic [DATA_W-1:0] merge(logic [DATA_W-1:0] current, logic [DATA_W-1:0] mask,
+                                              logic [DATA_W-1:0] data);
+    return (current & ~mask) | (data & mask);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  timing_t shadow_d;
+  timing_t shadow_q;
+  timing_t active_d;
+  timing_t active_q;
+  logic enable_d;
+  logic enable_q;
+  logic force_d;
+  logic force_q;
+  logic [NUM_CH-1:0] auto_mask_d;
+  logic [NUM_CH-1:0] auto_mask_q;
+  logic [EV_W-1:0] irq_en_d;
+  logic [EV_W-1:0] irq_en_q;
+  logic [EV_W-1:0] events_d;
+  logic [EV_W-1:0] events_q;
+  logic [DONE_CNT_W-1:0] done_cnt_d;
+  logic [DONE_CNT_W-1:0] done_cnt_q;
+  logic irq_d;
+  logic irq_q;
+  logic cmd_valid_d;
+  logic cmd_valid_q;
+  cmd_t cmd_d;
+  cmd_t cmd_q;
+  logic [NUM_SPARE-1:0] fault_clr_d;
+  logic [NUM_SPARE-1:0] fault_clr_q;
+  logic [DATA_W-1:0] rdata_d;
+  logic [DATA_W-1:0] rdata_q;
+  logic rvalid_d;
+  logic rvalid_q;
+
+  // ---------------------------------------------------------------------------
+  // Writes
+  // ---------------------------------------------------------------------------
+  logic [DATA_W-1:0] wmask;
+  logic [EV_W-1:0] w1c_bits;  // written ones in lane 0, for the W1C registers
+  logic cmd_write;
+  logic events_write;
+  logic fault_write;
+
+  assign wmask = lane_mask(avs_byteenable_i);
+  assign w1c_bits = avs_writedata_i[EV_W-1:0] & wmask[EV_W-1:0];
+
+  always_comb begin
+    logic [DATA_W-1:0] ctrl_img;
+    shadow_d = shadow_q;
+    enable_d = enable_q;
+    force_d = force_q;
+    auto_mask_d = auto_mask_q;
+    irq_en_d = irq_en_q;
+    ctrl_img = '0;
+    if (avs_write_i) begin
+      unique case (avs_address_i)
+        A_CTRL: begin
+          ctrl_img[CTRL_ENABLE_BIT] = enable_q;
+          ctrl_img[CTRL_FORCE_BIT] = force_q;
+          ctrl_img = merge(ctrl_img, wmask, avs_writedata_i);
+          enable_d = ctrl_img[CTRL_ENABLE_BIT];
+          force_d = ctrl_img[CTRL_FORCE_BIT];
+        end
+        A_AUTO_MASK: auto_mask_d = NUM_CH'(merge(DATA_W'(auto_mask_q), wmask, avs_writedata_i));
+        A_WARMUP:
+        shadow_d.warmup = TIME_W'(merge(DATA_W'(shadow_q.warmup), wmask, avs_writedata_i));
+        A_SETTLE:
+        shadow_d.settle = TIME_W'(merge(DATA_W'(shadow_q.settle), wmask, avs_writedata_i));
+        A_DEADTIME:
+        shadow_d.deadtime = TIME_W'(merge(DATA_W'(shadow_q.deadtime), wmask, avs_writedata_i));
+        A_HANDOVER_OFS:
+        shadow_d.handover_ofs =
+            TIME_W'(merge(DATA_W'(shadow_q.handover_ofs), wmask, avs_writedata_i));
+        A_SYNC_TIMEOUT:
+        shadow_d.sync_timeout =
+            TIME_W'(merge(DATA_W'(shadow_q.sync_timeout), wmask, avs_writedata_i));
+        A_IRQ_EN: irq_en_d = EV_W'(merge(DATA_W'(irq_en_q), wmask, avs_writedata_i));
+        default: ;
+      endcase
+    end
+  end
+
+  // The active bank loads at every edge the sequencer is idle and holds
+  // while a job runs; a write lands in the shadow first
+  assign active_d = (seq_i.state == SEQ_IDLE) ? clamp_timing(shadow_q) : active_q;
+
+  // A command needs both lanes of its fields and a non-zero op
+  assign cmd_write = avs_write_i && (avs_address_i == A_CMD) && avs_byteenable_i[0] &&
+      avs_byteenable_i[1] && (avs_writedata_i[CMD_OP_LSB+:CMD_OP_W] != CMD_OP_W'(CMD_NONE));
+  assign cmd_valid_d = cmd_write;
+  assign cmd_d = cmd_write ?
+      '{
+          op: cmd_op_e'(avs_writedata_i[CMD_OP_LSB+:CMD_OP_W]),
+          idx: avs_writedata_i[CMD_IDX_LSB+:IDX_W]
+      }
+      : '0;
+
+  assign fault_write = avs_write_i && (avs_address_i == A_FAULT);
+  assign fault_clr_d = fault_write ? w1c_bits[NUM_SPARE-1:0] : '0;
+
+  // ---------------------------------------------------------------------------
+  // Sticky events, done counter and interrupt
+  // ---------------------------------------------------------------------------
+  assign events_write = avs_write_i && (avs_address_i == A_EVENTS);
+  // An event beats a clear of the same bit at the same edge
+  assign events_d = (events_q & ~(events_write ? w1c_bits : '0)) | events_i;
+  assign done_cnt_d = done_cnt_q + DONE_CNT_W'(events_i[EV_DONE]);
+  assign irq_d = |(events_q & irq_en_q);
+
+  // ---------------------------------------------------------------------------
+  // Read views
+  // ---------------------------------------------------------------------------
+  logic [DATA_W-1:0] status_word;
+  logic [DATA_W-1:0] pool_word;
+  logic [DATA_W-1:0] fault_word;
+  logic [VIEW_W-1:0] map_view;
+  logic [VIEW_W-1:0] state_view;
+
+  always_comb begin
+    status_word = '0;
+    status_word[STAT_STATE_LSB+:4] = seq_i.state;
+    status_word[STAT_KIND_LSB+:2] = seq_i.kind;
+    status_word[STAT_CH_LSB+:CH_W] = seq_i.ch;
+    status_word[STAT_NEW_SP_LSB+:SP_W] = seq_i.new_sp;
+    status_word[STAT_OLD_SP_LSB+:SP_W] = seq_i.old_sp;
+    status_word[STAT_SYNC_MISSING_BIT] = sync_missing_i;
+    status_word[STAT_BUSY_BIT] = (seq_i.state != SEQ_IDLE);
+    status_word[STAT_RETIRE_Q_LSB+:NUM_SPARE] = retire_queued_i;
+  end
+
+  always_comb begin
+    pool_word  = '0;
+    fault_word = '0;
+    for (int sp = 0; sp < NUM_SPARE; sp++) begin
+      pool_word[POOL_BYTE_W*sp+POOL_SERVING_BIT] = pool_i[sp].serving;
+      pool_word[POOL_BYTE_W*sp+POOL_FAULTY_BIT] = pool_i[sp].faulty;
+      pool_word[POOL_BYTE_W*sp+POOL_RETIRED_BIT] = pool_i[sp].retired;
+      pool_word[POOL_BYTE_W*sp+POOL_IN_SEQ_BIT] = pool_i[sp].in_seq;
+      pool_word[POOL_BYTE_W*sp+POOL_CH_LSB+:CH_W] = pool_i[sp].serving ? pool_i[sp].ch : '0;
+      fault_word[sp] = pool_i[sp].faulty;
+    end
+  end
+
+  always_comb begin
+    map_view   = '0;
+    state_view = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      map_view[NIBBLE_W*ch+:NIBBLE_W]   = map_nibble(map_i[ch]);
+      state_view[NIBBLE_W*ch+:NIBBLE_W] = ch_state_i[ch];
+    end
+  end
+
+  // Registered read data, from values as held just before the read edge
+  always_comb begin
+    rdata_d = '0;
+    if (avs_read_i) begin
+      unique case (avs_address_i)
+        A_ID: rdata_d = ID_WORD;
+        A_PARAM: rdata_d = PARAM_WORD;
+        A_CTRL: begin
+          rdata_d[CTRL_ENABLE_BIT] = enable_q;
+          rdata_d[CTRL_FORCE_BIT]  = force_q;
+        end
+        A_AUTO_MASK: rdata_d = DATA_W'(auto_mask_q);
+        A_WARMUP: rdata_d = DATA_W'(shadow_q.warmup);
+        A_SETTLE: rdata_d = DATA_W'(shadow_q.settle);
+        A_DEADTIME: rdata_d = DATA_W'(shadow_q.deadtime);
+        A_HANDOVER_OFS: rdata_d = DATA_W'(shadow_q.handover_ofs);
+        A_SYNC_TIMEOUT: rdata_d = DATA_W'(shadow_q.sync_timeout);
+        A_CMD_STATUS: begin
+          rdata_d[CMDST_RESULT_LSB+:CMDST_RESULT_W] = cmd_status_i.result;
+          rdata_d[CMDST_OP_LSB+:CMD_OP_W] = cmd_status_i.op;
+          rdata_d[CMDST_IDX_LSB+:IDX_W] = cmd_status_i.idx;
+        end
+        A_EVENTS: rdata_d = DATA_W'(events_q);
+        A_IRQ_EN: rdata_d = DATA_W'(irq_en_q);
+        A_STATUS: rdata_d = status_word;
+        A_POOL: rdata_d = pool_word;
+        A_FAULT: rdata_d = fault_word;
+        A_MAP0: rdata_d = map_view[0+:DATA_W];
+        A_MAP1: rdata_d = map_view[DATA_W+:DATA_W];
+        A_CH_STATE0: rdata_d = state_view[0+:DATA_W];
+        A_CH_STATE1: rdata_d = state_view[DATA_W+:DATA_W];
+        A_DONE_CNT: rdata_d = DATA_W'(done_cnt_q);
+        default: rdata_d = '0;
+      endcase
+    end
+  end
+
+  assign rvalid_d = avs_read_i;
+
+  // ---------------------------------------------------------------------------
+  // Flops
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= TIMING_RST;
+      active_q <= TIMING_RST;
+      enable_q <= 1'b1;
+      force_q <= 1'b0;
+      auto_mask_q <= '0;
+      irq_en_q <= '0;
+      events_q <= '0;
+      done_cnt_q <= '0;
+      irq_q <= 1'b0;
+      cmd_valid_q <= 1'b0;
+      cmd_q <= '0;
+      fault_clr_q <= '0;
+      rdata_q <= '0;
+      rvalid_q <= 1'b0;
+    end else begin
+      shadow_q <= shadow_d;
+      active_q <= active_d;
+      enable_q <= enable_d;
+      force_q <= force_d;
+      auto_mask_q <= auto_mask_d;
+      irq_en_q <= irq_en_d;
+      events_q <= events_d;
+      done_cnt_q <= done_cnt_d;
+      irq_q <= irq_d;
+      cmd_valid_q <= cmd_valid_d;
+      cmd_q <= cmd_d;
+      fault_clr_q <= fault_clr_d;
+      rdata_q <= rdata_d;
+      rvalid_q <= rvalid_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign avs_readdata_o = rdata_q;
+  assign avs_readdatavalid_o = rvalid_q;
   assign avs_waitrequest_o = 1'b0;
-  assign timing_o = TIMING_RST;
-  assign enable_o = 1'b0;
-  assign force_o = 1'b0;
-  assign auto_mask_o = '0;
-  assign cmd_valid_o = 1'b0;
-  assign cmd_o = '0;
-  assign fault_clr_o = '0;
-  assign irq_o = 1'b0;
+  assign timing_o = active_q;
+  assign enable_o = enable_q;
+  assign force_o = force_q;
+  assign auto_mask_o = auto_mask_q;
+  assign cmd_valid_o = cmd_valid_q;
+  assign cmd_o = cmd_q;
+  assign fault_clr_o = fault_clr_q;
+  assign irq_o = irq_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `OXB_ASSERT(a_no_read_and_write, !(avs_read_i && avs_write_i), clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_bus_strobes_known, {avs_read_i, avs_write_i}, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_bus_address_known, avs_read_i || avs_write_i, !$isunknown(avs_address_i),
+                   clk_i, rst_ni)
+  `OXB_ASSERT_NEXT(a_rdvalid_after_read, avs_read_i, avs_readdatavalid_o, clk_i, rst_ni)
+  `OXB_ASSERT_NEXT(a_no_rdvalid_without_read, !avs_read_i, !avs_readdatavalid_o, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_rdata_zero_when_idle, !avs_readdatavalid_o, avs_readdata_o == '0, clk_i,
+                   rst_ni)
+  `OXB_ASSERT(a_waitrequest_low, !avs_waitrequest_o, clk_i, rst_ni)
+  // The active bank moves only at idle edges and never below its minima
+  `OXB_ASSERT_IMPL(a_active_only_idle, $past(seq_i.state) != SEQ_IDLE, $stable(active_q), clk_i,
+                   rst_ni)
+  `OXB_ASSERT(
+      a_active_minima,
+      (active_q.warmup >= WARMUP_MIN) && (active_q.settle >= SETTLE_MIN) && (active_q.deadtime >= DEADTIME_MIN) && (active_q.handover_ofs >= HANDOVER_OFS_MIN) && (active_q.sync_timeout >= SYNC_TIMEOUT_MIN),
+      clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_cmd_has_op, cmd_valid_o, cmd_o.op != CMD_NONE, clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_readdata_known, {avs_readdata_o, avs_readdatavalid_o, avs_waitrequest_o},
+                    clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_config_known, {timing_o, enable_o, force_o, auto_mask_o}, clk_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_commands_known, {cmd_valid_o, cmd_o, fault_clr_o, irq_o}, clk_i, rst_ni)
+
+  `OXB_COVER(c_event_and_clear, |(events_i & (events_write ? w1c_bits : '0)), clk_i, rst_ni)
+  `OXB_COVER(
+      c_write_while_busy,
+      avs_write_i && (avs_address_i >= A_WARMUP) && (avs_address_i <= A_SYNC_TIMEOUT) && (seq_i.state != SEQ_IDLE),
+      clk_i, rst_ni)
 
 endmodule
