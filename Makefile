@@ -24,17 +24,22 @@ all: lint test elab
 
 lint: lint-verilator lint-slang lint-format
 
-# Top module of a block = its name; extra configurations from tests/cases/<block>/configs.list
+# Top module of a block = its name. Each block is linted and elaborated at its
+# default parameters and at every configuration of tests/cases/<block>/configs.list
+# ('<name> <-G arguments>').
+CONFIGS = { echo "default"; [ -f tests/cases/$$b/configs.list ] && grep -v '^\s*\#' tests/cases/$$b/configs.list | awk 'NF {print $$1}'; true; }
+CFG_ARGS = { [ "$$c" = default ] || awk -v c="$$c" '$$1 == c {$$1 = ""; print}' tests/cases/$$b/configs.list; }
+
 lint-verilator:
-	@set -e; for b in $(BLOCKS); do \
-	  echo "verilator lint $$b"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl/common lint/verilator.vlt -f rtl/$$b.f --top-module $$b; \
-	done
+	@set -e; for b in $(BLOCKS); do for c in $$($(CONFIGS)); do \
+	  echo "verilator lint $$b ($$c)"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl/common lint/verilator.vlt -f rtl/$$b.f --top-module $$b $$($(CFG_ARGS)); \
+	done; done
 
 lint-slang:
-	@set -e; for b in $(BLOCKS); do \
-	  echo "slang $$b"; $(SLANG) -q -Irtl/common --top $$b -f rtl/$$b.f; \
-	done
+	@set -e; for b in $(BLOCKS); do for c in $$($(CONFIGS)); do \
+	  echo "slang $$b ($$c)"; $(SLANG) -q -Irtl/common --top $$b -f rtl/$$b.f $$($(CFG_ARGS)); \
+	done; done
 
 # --verify takes one file per call; every file is checked, then any miss fails.
 lint-format:
@@ -48,12 +53,12 @@ format:
 # Structural check: Yosys (read_slang) reads each block and fails on a latch,
 # a combinational loop, an undriven or a multiply driven net.
 elab:
-	@set -e; mkdir -p $(BUILD)/elab; for b in $(BLOCKS); do \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang -D SYNTHESIS -I rtl/common --top $$b -f rtl/$$b.f; \
+	@set -e; mkdir -p $(BUILD)/elab; for b in $(BLOCKS); do for c in $$($(CONFIGS)); do \
+	  $(YOSYS) -q -l $(BUILD)/elab/$${b}_$$c.log -p "read_slang -D SYNTHESIS -I rtl/common --top $$b -f rtl/$$b.f $$($(CFG_ARGS)); \
 	    hierarchy -check -top $$b; proc; flatten; opt_clean; check -assert -noinit; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; tee -o $(BUILD)/elab/$$b.stat stat"; \
-	  echo "elab $$b: no latch, loop, undriven or multiply driven net"; \
-	done
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; tee -q -o $(BUILD)/elab/$${b}_$$c.stat stat"; \
+	  echo "elab $$b ($$c): no latch, loop, undriven or multiply driven net"; \
+	done; done
 
 # Every block's tests; each block prints its own count, the last line is the total.
 test:
