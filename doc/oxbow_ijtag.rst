@@ -446,7 +446,8 @@ event            effect
 Capture-DR       sh <= {capture_i, upd}: status sampled, update stage read back
 Shift-DR         sh <= {scan input, sh[W-1:1]}; scan output = sh[0]
 Update-DR        upd <= sh[UPD_W-1:0] unless ``update_block_i``; ``upd_o`` high
-                 (combinational) at that edge
+                 (combinational) at an edge at which upd loads (not when
+                 blocked)
 scan_reset_i     upd <= UPD_RST
 reset low        sh = 0, upd = UPD_RST (asynchronous)
 ================ ============================================================
@@ -567,7 +568,8 @@ bits   field    U/C meaning
                     already held)
 56     done     C   pending is 0 and a response has arrived since reset
 57     error    C   the last response ended by timeout
-65:58  count    C   completed READ/WRITE transactions mod 256 (from clk_i)
+65:58  count    C   completed READ/WRITE transactions mod 256 since rst_ni
+                    (from clk_i; trst does not clear the master's count)
 97:66  rdata    C   read data of the last completed read (0 after a read
                     timeout)
 ====== ======== === ==========================================================
@@ -677,14 +679,16 @@ An update issued while its crossing is busy waits for the acknowledge
 9.4 Timing constraints
 ----------------------
 
-The SDC declares tck_i and clk_i as asynchronous clock groups. Each crossing
-is safe without a timed path because: the first sync-cell flop of every
-toggle (X1..X5) and level (L1, L2) is the only flop that samples the other
-domain's toggle; the X data words are stable for at least two destination
-cycles before the load; the L3 code is stable while the synchronized finish
-is high; key_i is static; the reset inputs enter only ``oxbow_rst_sync``. The
-data paths of X1..X5 should still stay below one destination period (a
-max-delay constraint where the flow takes one). TDO is launched on the
+The clocks are asynchronous; the SDC bounds every path between tck_i and clk_i
+at one destination period (``set_max_delay`` without clock latency, hold cut)
+rather than declaring asynchronous clock groups, which OpenSTA would let
+override the bound. Each crossing is safe without a phase relation because:
+the first sync-cell flop of every toggle (X1..X5) and level (L1, L2) is the
+only flop that samples the other domain's toggle; the X data words are stable
+for at least two destination cycles before the load; the L3 code is stable
+while the synchronized finish is high; key_i is static; the reset inputs enter
+only ``oxbow_rst_sync``. The data paths of X1..X5 stay below one destination
+period (the max-delay bound above). TDO is launched on the
 falling edge from the network's rising-edge scan flops: a half-cycle path of
 10 ns at 50 MHz.
 
@@ -705,8 +709,14 @@ At an Update-DR with the bridge TDR active, with the shifted ``cmd``:
 
 So at most two commands are outstanding (one in flight, one held), each is one
 Avalon-MM transaction, and ``pending`` stays high until the last one's
-response is in tck_i. ``scan_reset_i`` returns the update stage to 0 and sends
-nothing; a command in flight completes and its response arrives.
+response is in tck_i: ``pending`` = X5 busy OR held OR a response not yet
+taken, the last term set at an accepted Update-DR and cleared at the edge at
+which ``src_done_o`` is high with X5 neither busy nor held (one edge after
+the response fields load). ``scan_reset_i`` returns the update stage to 0 and
+sends nothing; a command in flight completes and its response arrives. A
+command held at that point launches, as every X5 send, with the update stage
+at its launch edge, now the reset word (NOP): the master acknowledges it
+without a bus transaction (10.2).
 
 10.2 Avalon-MM master (clk_i)
 -----------------------------
@@ -730,6 +740,13 @@ Update-DR edge t):
   error, rdata (read: readdata, or 0 on timeout; write: unchanged). At C+1 the
   response is acknowledged to X5 (``dst_done_i``); the master is idle from
   C+1.
+* a NOP or reserved word (only after a scan reset, 10.1): no bus
+  transaction, C = S, result registers unchanged, acknowledged at S+1.
+* the result registers and the master are reset by rst_ni only. A
+  transaction that was started before the crossing's last reset (a trst)
+  completes on the bus and loads the result registers, but is not
+  acknowledged: ``dst_done_i`` is raised only for a word X5 delivered since
+  its reset.
 
 Bound: C <= d4 + 2 + W + R, with W the number of waitrequest-high cycles and R
 the read latency (edges from A to readdatavalid, 0 for writes); since d1 is
@@ -849,7 +866,8 @@ key_lock     fail_cnt <= MAX_FAIL; unlocked rises only at an Update-DR with
              a match outside lockout; no unlock while lockout
 xfer         source data held while busy; destination loads only on a
              toggle change; no load while outstanding; dst_done_i only while
-             outstanding (ACK_ON_DONE); held only while busy
+             outstanding (ACK_ON_DONE); a held send never outlives an edge
+             with busy low (it launches there)
 ofs_tdr      pending equals crossing busy or held
 dly_tdr      code field 0 while synchronized finish is low
 mon_tdr      valid never falls outside reset

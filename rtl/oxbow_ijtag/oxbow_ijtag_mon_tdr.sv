@@ -24,11 +24,84 @@ module oxbow_ijtag_mon_tdr
 
   `include "oxbow_assert.svh"
 
-  // Port-list skeleton: the body is not written yet.
-  logic unused_inputs;
-  assign unused_inputs = ^{tck_i, rst_ni, sel_i, capture_en_i, shift_en_i, si_i, clk_i, clk_rst_ni,
-                           trim_i, spare_req_i};
+  localparam int unsigned MON_W = mon_w(NUM_CH);
+  localparam int unsigned CH_SNAP_W = DAC_BITS + 2;  // {spare, sign, magnitude}
 
-  assign so_o = 1'b0;
+  logic    [NUM_CH-1:0][CH_SNAP_W-1:0] snap_clk;
+  logic    [NUM_CH-1:0][CH_SNAP_W-1:0] snap_shadow;
+  logic                                snap_valid;
+  logic                                valid_q;
+  mon_ch_t [NUM_CH-1:0]                entry;
+  logic    [ MON_W-1:0]                shift_d;
+  logic    [ MON_W-1:0]                shift_q;
+  logic                                x4_busy;
+  logic                                x4_held;
+  logic                                unused_x4_done;
+  logic                                unused_x4_rsp;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_snap
+    assign snap_clk[ch] = {spare_req_i[ch], trim_i[ch]};
+    assign entry[ch] = '{
+            rsvd: 2'b00,
+            spare_req: snap_shadow[ch][DAC_BITS+1],
+            sign: snap_shadow[ch][DAC_BITS],
+            mag: BETA_W'(snap_shadow[ch][DAC_BITS-1:0])
+        };
+  end
+
+  // X4: one whole snapshot per handshake, sent at every idle clk_i edge, so
+  // the fields of one capture always come from the same clk_i edge.
+  oxbow_ijtag_xfer #(
+      .WIDTH      (mon_snap_w(NUM_CH, DAC_BITS)),
+      .RSP_W      (1),
+      .RST_VAL    ('0),
+      .ACK_ON_DONE(1'b0)
+  ) u_x4 (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (clk_rst_ni),
+      .src_send_i (1'b1),
+      .src_data_i (snap_clk),
+      .src_busy_o (x4_busy),
+      .src_held_o (x4_held),
+      .src_done_o (unused_x4_done),
+      .src_rsp_o  (unused_x4_rsp),
+      .dst_clk_i  (tck_i),
+      .dst_rst_ni (rst_ni),
+      .dst_ready_i(1'b1),
+      .dst_valid_o(snap_valid),
+      .dst_data_o (snap_shadow),
+      .dst_done_i (1'b0),
+      .dst_rsp_i  (1'b0)
+  );
+
+  // Read only: no update stage, and a scan reset leaves the shift stage alone.
+  // The shadow loads one edge before valid_q rises; gating the entries keeps
+  // a capture at that edge all zero, as before the first snapshot.
+  always_comb begin
+    shift_d = shift_q;
+    if (sel_i && capture_en_i) begin
+      shift_d = {valid_q ? entry : '0, valid_q};
+    end else if (sel_i && shift_en_i) begin
+      shift_d = {si_i, shift_q[MON_W-1:1]};
+    end
+  end
+
+  always_ff @(posedge tck_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q <= '0;
+      valid_q <= 1'b0;
+    end else begin
+      shift_q <= shift_d;
+      if (snap_valid) begin
+        valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assign so_o = shift_q[0];
+
+  `OXB_ASSERT_NEXT(a_valid_never_falls, valid_q, valid_q, tck_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_zero_before_valid, !valid_q && !snap_valid, snap_shadow == '0, tck_i, rst_ni)
+  `OXB_ASSERT_NEXT(a_x4_held_busy, !x4_busy, !x4_held, clk_i, clk_rst_ni)
 
 endmodule

@@ -18,13 +18,44 @@ module oxbow_ijtag_sib (
 
   `include "oxbow_assert.svh"
 
-  // Port-list skeleton: the body is not written yet.
-  logic unused_inputs;
-  assign unused_inputs = ^{tck_i, rst_ni, scan_reset_i, sel_i, capture_en_i, shift_en_i,
-                           update_en_i, si_i, seg_so_i};
+  logic shift_d;
+  logic shift_q;
+  logic update_d;
+  logic update_q;
 
-  assign so_o = 1'b0;
-  assign seg_si_o = 1'b0;
-  assign open_o = 1'b0;
+  // The scan reset has priority and leaves the shift bit as it is
+  always_comb begin
+    shift_d  = shift_q;
+    update_d = update_q;
+    if (scan_reset_i) begin
+      update_d = 1'b0;
+    end else if (sel_i && capture_en_i) begin
+      shift_d = update_q;
+    end else if (sel_i && shift_en_i) begin
+      shift_d = si_i;
+    end else if (sel_i && update_en_i) begin
+      update_d = shift_q;
+    end
+  end
+
+  always_ff @(posedge tck_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q  <= 1'b0;
+      update_q <= 1'b0;
+    end else begin
+      shift_q  <= shift_d;
+      update_q <= update_d;
+    end
+  end
+
+  assign open_o   = update_q;
+  assign seg_si_o = shift_q;
+  // One mux of flop outputs: the scan-out path to the falling-edge TDO flop
+  // never runs through another SIB's mux inside the same segment.
+  assign so_o     = update_q ? seg_so_i : shift_q;
+
+  `OXB_ASSERT_NEXT(a_open_only_at_update, !(sel_i && update_en_i) && !scan_reset_i,
+                   $stable(open_o), tck_i, rst_ni)
+  `OXB_ASSERT_KNOWN(a_open_known, open_o, tck_i, rst_ni)
 
 endmodule

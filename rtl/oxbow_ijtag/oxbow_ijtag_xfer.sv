@@ -29,16 +29,146 @@ module oxbow_ijtag_xfer #(
 
   `include "oxbow_assert.svh"
 
-  // Port-list skeleton: the body is not written yet.
-  logic unused_inputs;
-  assign unused_inputs = ^{src_clk_i, src_rst_ni, src_send_i, src_data_i, dst_clk_i, dst_rst_ni,
-                           dst_ready_i, dst_done_i, dst_rsp_i, ACK_ON_DONE};
+  // ---------------------------------------------------------------------------
+  // Source side
+  // ---------------------------------------------------------------------------
+  logic             req_q;
+  logic [WIDTH-1:0] hold_q;
+  logic             held_q;
+  logic             ack_sync;
+  logic             ack_seen_q;
+  logic             src_done_q;
+  logic [RSP_W-1:0] src_rsp_q;
+  logic             busy;
+  logic             launch;
+  logic             ack_changed;
 
-  assign src_busy_o = 1'b0;
-  assign src_held_o = 1'b0;
-  assign src_done_o = 1'b0;
-  assign src_rsp_o = '0;
-  assign dst_valid_o = 1'b0;
-  assign dst_data_o = RST_VAL;
+  // Destination side
+  logic             ack_q;
+  logic             req_sync;
+  logic             seen_q;
+  logic             outstanding_q;
+  logic             dst_valid_q;
+  logic [WIDTH-1:0] dst_data_q;
+  logic [RSP_W-1:0] dst_rsp_q;
+  logic             load;
+
+  oxbow_sync_cell u_ack_sync (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .d_i   (ack_q),
+      .q_o   (ack_sync)
+  );
+
+  assign busy        = (req_q != ack_sync);
+  assign launch      = !busy && (src_send_i || held_q);
+  assign ack_changed = (ack_sync != ack_seen_q);
+
+  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
+    if (!src_rst_ni) begin
+      req_q      <= 1'b0;
+      hold_q     <= RST_VAL;
+      held_q     <= 1'b0;
+      ack_seen_q <= 1'b0;
+      src_done_q <= 1'b0;
+      src_rsp_q  <= '0;
+    end else begin
+      ack_seen_q <= ack_sync;
+      src_done_q <= ack_changed;
+      if (launch) begin
+        hold_q <= src_data_i;
+        req_q  <= !req_q;
+        held_q <= 1'b0;
+      end else if (src_send_i) begin
+        // Busy: one deep; the data is taken at the launch, so the newest wins
+        held_q <= 1'b1;
+      end
+      // The destination's response register is stable from the acknowledge
+      // toggle until the next request, which cannot start before this edge.
+      if (ack_changed) begin
+        src_rsp_q <= dst_rsp_q;
+      end
+    end
+  end
+
+  assign src_busy_o = busy;
+  assign src_held_o = held_q;
+  assign src_done_o = src_done_q;
+  assign src_rsp_o  = src_rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // Destination side
+  // ---------------------------------------------------------------------------
+  oxbow_sync_cell u_req_sync (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .d_i   (req_q),
+      .q_o   (req_sync)
+  );
+
+  assign load = (req_sync != seen_q) && dst_ready_i && !outstanding_q;
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
+    if (!dst_rst_ni) begin
+      seen_q      <= 1'b0;
+      dst_valid_q <= 1'b0;
+      dst_data_q  <= RST_VAL;
+    end else begin
+      dst_valid_q <= load;
+      if (load) begin
+        seen_q <= req_sync;
+        // hold_q has been stable since before its toggle left the source
+        dst_data_q <= hold_q;
+      end
+    end
+  end
+
+  // Acknowledge: at the load, or after the destination's own completion. The
+  // two forms are separate flops so that neither carries a register that the
+  // other never writes.
+  if (ACK_ON_DONE) begin : g_ack_on_done
+    always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
+      if (!dst_rst_ni) begin
+        ack_q         <= 1'b0;
+        outstanding_q <= 1'b0;
+        dst_rsp_q     <= '0;
+      end else if (load) begin
+        outstanding_q <= 1'b1;
+      end else if (dst_done_i && outstanding_q) begin
+        dst_rsp_q     <= dst_rsp_i;
+        ack_q         <= seen_q;
+        outstanding_q <= 1'b0;
+      end
+    end
+
+    `OXB_ASSERT_IMPL(a_done_while_outstanding, dst_done_i, outstanding_q, dst_clk_i, dst_rst_ni)
+  end else begin : g_ack_on_load
+    assign outstanding_q = 1'b0;
+
+    always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
+      if (!dst_rst_ni) begin
+        ack_q     <= 1'b0;
+        dst_rsp_q <= '0;
+      end else if (load) begin
+        ack_q     <= req_sync;
+        dst_rsp_q <= dst_rsp_i;
+      end
+    end
+
+    logic unused_done;
+    assign unused_done = dst_done_i;
+  end
+
+  assign dst_valid_o = dst_valid_q;
+  assign dst_data_o  = dst_data_q;
+
+  `OXB_ASSERT_STABLE(a_src_hold_while_busy, busy, hold_q, src_clk_i, src_rst_ni)
+  // A held send never outlives an edge with busy low: it launches there
+  `OXB_ASSERT_NEXT(a_held_only_busy, !busy, !held_q, src_clk_i, src_rst_ni)
+  `OXB_ASSERT_NEXT(a_dst_load_on_toggle, !((req_sync != seen_q) && dst_ready_i), $stable
+                   (dst_data_q) && !dst_valid_q, dst_clk_i, dst_rst_ni)
+  `OXB_ASSERT_IMPL(a_no_load_outstanding, outstanding_q, !load, dst_clk_i, dst_rst_ni)
+  `OXB_ASSERT_KNOWN(a_req_known, req_q, src_clk_i, src_rst_ni)
+  `OXB_ASSERT_KNOWN(a_ack_known, ack_q, dst_clk_i, dst_rst_ni)
 
 endmodule

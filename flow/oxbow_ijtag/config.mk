@@ -1,0 +1,23 @@
+# OpenROAD flow settings for oxbow_ijtag on IHP SG13G2 (stock flow in $FLOW_HOME).
+export DESIGN_NAME     = oxbow_ijtag
+export DESIGN_NICKNAME = oxbow_ijtag
+export PLATFORM        = ihp-sg13g2
+
+export FLOW_DIR_ROOT   := $(abspath $(dir $(abspath $(lastword $(MAKEFILE_LIST))))../..)
+export VERILOG_FILES   = $(addprefix $(FLOW_DIR_ROOT)/,$(shell cat $(FLOW_DIR_ROOT)/rtl/oxbow_ijtag.f))
+export VERILOG_INCLUDE_DIRS = $(FLOW_DIR_ROOT)/rtl/common
+export VERILOG_DEFINES = -DSYNTHESIS
+export SDC_FILE        = $(FLOW_DIR_ROOT)/flow/oxbow_ijtag/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS      = -noabc
+export CORNERS         = slow fast
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY    = 0.60
+export CORE_MARGIN      = 20
+
+# Same hold margin as oxbow_monitor: extracted parasitics of the routed layout
+# put the fast-corner hold slack of short flop-to-flop paths (shift chains
+# here) up to 30 ps below the estimate used by hold repair.
+export HOLD_SLACK_MARGIN = 0.05

@@ -1,0 +1,57 @@
+# oxbow_ijtag timing constraints: tck_i and clk_i at 50 MHz each, asynchronous
+# to each other; delays of 30 % of the period on every port, against the clock
+# of the domain the port belongs to.
+set tck_period 20.0
+set clk_period 20.0
+create_clock -name tck_i -period $tck_period [get_ports tck_i]
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+# Setup uncertainty: jitter plus clock-tree modelling allowance; hold keeps the
+# modelling allowance only (launch and capture on the same edge).
+set_clock_uncertainty -setup 0.25 [get_clocks {tck_i clk_i}]
+set_clock_uncertainty -hold 0.10 [get_clocks {tck_i clk_i}]
+
+# The two clocks come from unrelated sources (probe and chip clock), so no
+# phase relation exists to time a crossing against. Every signal between them
+# passes a toggle handshake (oxbow_ijtag_xfer): the first flop of an
+# oxbow_sync_cell is the only flop that samples the other domain's toggle, and
+# a data word (hold_q to dst_data_q, or the response dst_rsp_q to src_rsp_q)
+# launches with its toggle and loads at the third destination edge after the
+# toggle arrives at the earliest. These paths are bounded here instead of
+# cut: at one destination period, without clock latency, the word is settled
+# at least one period before it loads, and the toggles arrive within a period.
+# A set_clock_groups -asynchronous is not used because OpenSTA gives clock
+# groups precedence over set_max_delay, which would leave the crossings
+# unconstrained. Hold between the clocks is not a meaningful check (any phase
+# occurs) and is cut; the synchronizers deal with a sample at any phase.
+set_max_delay $clk_period -ignore_clock_latency -from [get_clocks tck_i] -to [get_clocks clk_i]
+set_max_delay $tck_period -ignore_clock_latency -from [get_clocks clk_i] -to [get_clocks tck_i]
+set_false_path -hold -from [get_clocks tck_i] -to [get_clocks clk_i]
+set_false_path -hold -from [get_clocks clk_i] -to [get_clocks tck_i]
+
+# Ports of the tck_i domain: TAP pins, the static key, and the asynchronous
+# instrument levels, which end at tck_i synchronizers or at the Capture-DR
+# sample of the thermometer code (stable while the synchronized finish is high).
+set tck_in_ports [get_ports {trst_ni tms_i tdi_i key_i* comp_i dm_finish_i* dm_code_i*}]
+# Ports of the clk_i domain: rst_ni, the engine drive, the monitor's trims and
+# spare requests, and the Avalon-MM slave's outputs.
+set clk_in_ports [get_ports {rst_ni eng_* mon_* avm_waitrequest_i avm_readdata_i* \
+  avm_readdatavalid_i}]
+set tck_out_ports [get_ports {tdo_o tdo_en_o}]
+set clk_out_ports [delete_from_list [all_outputs] $tck_out_ports]
+
+set_input_delay  [expr 0.3 * $tck_period] -clock tck_i $tck_in_ports
+set_input_delay  [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
+# TDO and its enable are launched at the falling edge of TCK (IEEE 1149.1) and
+# sampled by the tester at the next rising edge: the output delay is taken
+# against that rising edge, so the port path has half a period less 30 %.
+set_output_delay [expr 0.3 * $tck_period] -clock tck_i $tck_out_ports
+set_output_delay [expr 0.3 * $clk_period] -clock clk_i $clk_out_ports
+set_load 0.02 [all_outputs]
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $tck_in_ports $clk_in_ports]
+
+# trst_ni and rst_ni are asynchronous assert only; their release is retimed
+# by one oxbow_rst_sync per clock. Their AND (the crossing reset) reaches the
+# synchronizers of both clocks; the path to the other clock's synchronizer is
+# bounded by the cross-clock maximum delay above, the path in its own domain
+# is timed at the full period. No false path, multicycle path or case
+# analysis is set inside a domain.
