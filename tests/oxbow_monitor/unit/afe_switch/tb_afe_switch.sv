@@ -1,9 +1,17 @@
 // tb_afe_switch: self-checking unit testbench of oxbow_afe_switch. Drives
 // frames of slots on a generated timebase with random channel masks and checks
 // the switch, delay-monitor enable and slot-strobe edges against the schedule.
-module tb_afe_switch;
+module tb_afe_switch #(
+    parameter int unsigned NUM_CH      = 16,
+    parameter int unsigned DAC_BITS    = 10,
+    parameter int unsigned SETTLE_CYC  = 16,
+    parameter int unsigned SM_SETTINGS = 4
+);
   import oxbow_monitor_pkg::*;
   import oxbow_unit_tb_pkg::*;
+
+  localparam unit_sched_t SCHED = unit_sched(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned SLOT_CYC = SCHED.slot_cyc;
 
   localparam int unsigned CLK_HALF = 10;
   localparam int unsigned DRIVE_DELAY = 1;
@@ -35,7 +43,11 @@ module tb_afe_switch;
   logic            [NUM_CH-1:0] exp_dm_en;
   logic                         exp_strobe;
 
-  oxbow_afe_switch dut (
+  // Parameters of the unit, passed once the RTL units take them
+
+  oxbow_afe_switch #(
+      .NUM_CH(NUM_CH)
+  ) dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .tb_i         (tb_drive),
@@ -125,19 +137,19 @@ module tb_afe_switch;
   task automatic idle_cycles(input int unsigned count);
     repeat (count) begin
       tick();
-      tb_drive = idle_timebase(!dont_care_zero);
+      tb_drive = idle_timebase(SCHED, !dont_care_zero);
     end
   endtask
 
   function automatic cfg_t random_cfg();
     cfg_t cfg;
     cfg.filter       = filter_e'($urandom_range(3));
-    cfg.frame_period = PERIOD_W'($urandom());
+    cfg.frame_period = SPEC_PERIOD_W'($urandom());
     cfg.ofs_mask     = NUM_CH'($urandom());
     cfg.dly_mask     = NUM_CH'($urandom());
     cfg.recal_mask   = NUM_CH'($urandom());
     cfg.trim_limit   = DAC_BITS'($urandom());
-    cfg.dm_timeout   = TIMEOUT_W'($urandom());
+    cfg.dm_timeout   = $urandom();  // every bit of the field
     cfg.floor_code   = DAC_BITS'($urandom());
     cfg.sm_table     = (SM_SETTINGS * 3)'($urandom());
     case ($urandom_range(
@@ -161,7 +173,7 @@ module tb_afe_switch;
   task automatic run_slot(input int unsigned slot, input int abort_cyc);
     for (int unsigned cyc = 0; cyc < SLOT_CYC; cyc++) begin
       tick();
-      tb_drive = slot_timebase(slot, cyc, !dont_care_zero);
+      tb_drive = slot_timebase(SCHED, slot, cyc, !dont_care_zero);
       if (int'(cyc) == abort_cyc) begin
         // An arbitrary point between two edges
         if ($urandom_range(1)) #(CLK_HALF / 2);
@@ -173,7 +185,7 @@ module tb_afe_switch;
         end
         // The unit's reset comes from the reset synchronizer, so it spans at
         // least one rising edge and releases between edges.
-        tb_drive = idle_timebase(!dont_care_zero);
+        tb_drive = idle_timebase(SCHED, !dont_care_zero);
         idle_cycles($urandom_range(2, 5));
         rst_n = 1'b1;
         return;
@@ -214,7 +226,7 @@ module tb_afe_switch;
     cycles = 0;
     checking = 1'b0;
     rst_n = 1'b1;
-    tb_drive = idle_timebase(!dont_care_zero);
+    tb_drive = idle_timebase(SCHED, !dont_care_zero);
     cfg_drive = random_cfg();
     #(DRIVE_DELAY);
     rst_n = 1'b0;

@@ -2,8 +2,59 @@
 // written from the register map, shadow transfers, events, interrupt and trim
 // preload, checked every cycle; directed sequences then seeded random traffic
 // with a reset in operation. Prints TEST PASSED only with zero errors.
-module tb_csr;
+module tb_csr #(
+    parameter int unsigned NUM_CH = 16,
+    parameter int unsigned DAC_BITS = 10,
+    parameter int unsigned SETTLE_CYC = 16,
+    parameter int unsigned SM_SETTINGS = 4,
+    parameter int unsigned TDC_TAPS = 8,
+    parameter int unsigned SYNC_OFS = 256,
+    parameter int unsigned FIFO_DEPTH = 32
+);
   import oxbow_monitor_pkg::*;
+  import oxbow_unit_tb_pkg::*;
+
+  // Derived figures of the specification (section 2, reset values of 9.3)
+  localparam int unsigned SLOT_CYC = spec_slot_cyc(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned FRAME_CYC = spec_frame_cyc(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned DM_TIMEOUT_MAX = spec_dm_timeout_max(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned TRIM_W = DAC_BITS + 1;  // trim {S, magnitude}
+  localparam int unsigned PERIOD_W = SPEC_PERIOD_W;
+  localparam int unsigned TIMEOUT_W = SPEC_TIMEOUT_W;
+  localparam int unsigned DROP_CNT_W = 16;  // DROP_CNT 15:0
+
+  // Register map of the specification (section 9.3): word addresses, STATUS bits
+  localparam int unsigned CSR_AW = 6;
+  localparam logic [CSR_AW-1:0] A_ID = 6'h00;
+  localparam logic [CSR_AW-1:0] A_PARAM0 = 6'h01;
+  localparam logic [CSR_AW-1:0] A_PARAM1 = 6'h02;
+  localparam logic [CSR_AW-1:0] A_PARAM2 = 6'h03;
+  localparam logic [CSR_AW-1:0] A_CTRL = 6'h04;
+  localparam logic [CSR_AW-1:0] A_FRAME_PERIOD = 6'h05;
+  localparam logic [CSR_AW-1:0] A_CH_EN = 6'h06;
+  localparam logic [CSR_AW-1:0] A_RECAL_EN = 6'h07;
+  localparam logic [CSR_AW-1:0] A_TRIM_LIMIT = 6'h08;
+  localparam logic [CSR_AW-1:0] A_DM_TIMEOUT = 6'h09;
+  localparam logic [CSR_AW-1:0] A_FLOOR_CODE = 6'h0A;
+  localparam logic [CSR_AW-1:0] A_SM_TABLE = 6'h0B;
+  localparam logic [CSR_AW-1:0] A_STATUS = 6'h0C;
+  localparam logic [CSR_AW-1:0] A_IRQ_EN = 6'h0D;
+  localparam logic [CSR_AW-1:0] A_LIVE = 6'h0E;
+  localparam logic [CSR_AW-1:0] A_FRAME_NUM = 6'h0F;
+  localparam logic [CSR_AW-1:0] A_DROP_CNT = 6'h10;
+  localparam logic [CSR_AW-1:0] A_SPARE = 6'h11;
+  localparam logic [CSR_AW-1:0] A_PARAM3 = 6'h12;  // release 1.0: FRAME_CYC 23:0
+  localparam logic [CSR_AW-1:0] A_TRIM0 = 6'h20;  // TRIM[k] at A_TRIM0 + k
+  localparam int unsigned ST_SYNC_EARLY = 0;
+  localparam int unsigned ST_SYNC_MISSING = 1;
+  localparam int unsigned ST_DROP = 2;
+  localparam int unsigned ST_ERROR = 3;
+  localparam int unsigned ST_SPARE = 4;
+  localparam int unsigned ST_W = 5;
+  // PARAM2 and PARAM3: FRAME_CYC moved from PARAM2 31:16 (modulo 2^16) to
+  // PARAM3 23:0 in release 1.0
+  localparam logic [31:0] PARAM2_VALUE = {16'd0, 16'(SLOT_CYC)};
+  localparam logic [31:0] PARAM3_VALUE = {8'd0, 24'(FRAME_CYC)};
 
   localparam int unsigned RANDOM_CYCLES = 200_000;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
@@ -38,13 +89,13 @@ module tb_csr;
   localparam logic [31:0] MASK_SM = sm_table_mask();
 
   // Reset values typed from the register map
-  localparam logic [31:0] RST_FRAME_PERIOD = 32'd25000;
+  localparam logic [31:0] RST_FRAME_PERIOD = 32'(SPEC_FRAME_PERIOD_RST);
   localparam logic [31:0] RST_CH_EN = MASK_CH_EN;
   localparam logic [31:0] RST_RECAL_EN = 32'd0;
-  localparam logic [31:0] RST_TRIM_LIMIT = 32'd1000;
-  localparam logic [31:0] RST_DM_TIMEOUT = 32'd1310;
-  localparam logic [31:0] RST_FLOOR_CODE = 32'd20;
-  localparam logic [31:0] RST_SM_TABLE = 32'h3210 & MASK_SM;
+  localparam logic [31:0] RST_TRIM_LIMIT = 32'(spec_trim_limit_rst(DAC_BITS));
+  localparam logic [31:0] RST_DM_TIMEOUT = 32'(DM_TIMEOUT_MAX);
+  localparam logic [31:0] RST_FLOOR_CODE = 32'(spec_floor_code_rst(DAC_BITS));
+  localparam logic [31:0] RST_SM_TABLE = 32'(SPEC_SM_TABLE_RST) & MASK_SM;
 
   // ---------------------------------------------------------------------------
   // Clock, reset, DUT
@@ -79,7 +130,17 @@ module tb_csr;
   logic [NUM_CH-1:0] preload_en;
   logic irq;
 
-  oxbow_csr dut (
+  // Parameters of the unit, passed once the RTL units take them
+
+  oxbow_csr #(
+      .NUM_CH(NUM_CH),
+      .DAC_BITS(DAC_BITS),
+      .SETTLE_CYC(SETTLE_CYC),
+      .SM_SETTINGS(SM_SETTINGS),
+      .TDC_TAPS(TDC_TAPS),
+      .SYNC_OFS(SYNC_OFS),
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .avs_address_i      (avs_address),
@@ -234,7 +295,8 @@ module tb_csr;
       A_ID: value = ID_VALUE;
       A_PARAM0: value = {8'(SM_SETTINGS), 8'(SETTLE_CYC), 8'(DAC_BITS), 8'(NUM_CH)};
       A_PARAM1: value = {16'(SYNC_OFS), 8'(FIFO_DEPTH), 8'(TDC_TAPS)};
-      A_PARAM2: value = {16'(FRAME_CYC), 16'(SLOT_CYC)};
+      A_PARAM2: value = PARAM2_VALUE;
+      A_PARAM3: value = PARAM3_VALUE;
       A_CTRL: begin
         value[CTRL_ENABLE_BIT] = model_enable;
         value[CTRL_HOLD_BIT] = model_hold;
@@ -508,16 +570,17 @@ module tb_csr;
   // ---------------------------------------------------------------------------
   task automatic test_reset_values();
     expect_read(A_ID, ID_VALUE);
-    expect_read(A_PARAM0, 32'h0410_0A10);
-    expect_read(A_PARAM1, 32'h0100_2008);
-    expect_read(A_PARAM2, {16'd21504, 16'd1344});
+    expect_read(A_PARAM0, {8'(SM_SETTINGS), 8'(SETTLE_CYC), 8'(DAC_BITS), 8'(NUM_CH)});
+    expect_read(A_PARAM1, {16'(SYNC_OFS), 8'(FIFO_DEPTH), 8'(TDC_TAPS)});
+    expect_read(A_PARAM2, PARAM2_VALUE);
+    expect_read(A_PARAM3, PARAM3_VALUE);
     expect_read(A_CTRL, 32'h0000_0001);
-    expect_read(A_FRAME_PERIOD, 32'd25000);
+    expect_read(A_FRAME_PERIOD, RST_FRAME_PERIOD);
     expect_read(A_CH_EN, 32'hFFFF_FFFF);
     expect_read(A_RECAL_EN, 32'h0);
-    expect_read(A_TRIM_LIMIT, 32'd1000);
-    expect_read(A_DM_TIMEOUT, 32'd1310);
-    expect_read(A_FLOOR_CODE, 32'd20);
+    expect_read(A_TRIM_LIMIT, RST_TRIM_LIMIT);
+    expect_read(A_DM_TIMEOUT, RST_DM_TIMEOUT);
+    expect_read(A_FLOOR_CODE, RST_FLOOR_CODE);
     expect_read(A_SM_TABLE, 32'h0000_3210);
     expect_read(A_STATUS, 32'h0);
     expect_read(A_IRQ_EN, 32'h0);
@@ -540,7 +603,7 @@ module tb_csr;
     end
     // the identification registers never change
     expect_read(A_ID, ID_VALUE);
-    expect_read(A_PARAM2, {16'd21504, 16'd1344});
+    expect_read(A_PARAM2, PARAM2_VALUE);
   endtask
 
   task automatic test_status_and_irq();

@@ -2,9 +2,26 @@
 // reference of the finish timing, timeout and thermometer decode, written from
 // the specification. Drives the timebase, asynchronous finish pins and codes
 // for every channel, and checks each enabled slot's result in its valid window.
-module tb_delay_readout;
+module tb_delay_readout #(
+    parameter int unsigned NUM_CH = 16,
+    parameter int unsigned DAC_BITS = 10,
+    parameter int unsigned SETTLE_CYC = 16,
+    parameter int unsigned SM_SETTINGS = 4,
+    parameter int unsigned TDC_TAPS = 8
+);
   import oxbow_monitor_pkg::*;
   import oxbow_unit_tb_pkg::*;
+
+  // Derived figures of the specification (section 2, reset values of 9.3)
+  localparam unit_sched_t SCHED = unit_sched(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned STEPS = spec_steps(DAC_BITS, SM_SETTINGS);
+  localparam int unsigned SLOT_CYC = spec_slot_cyc(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned C_CONNECT = SPEC_C_CONNECT;
+  localparam int unsigned C_DISCONNECT = spec_c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned SYNC_LAT = SPEC_SYNC_LAT;
+  localparam int unsigned T_FRAME_START = SPEC_T_FRAME_START;
+  localparam int unsigned TAPS_W = 4;  // record taps field 19:16
+  localparam int unsigned TIMEOUT_W = SPEC_TIMEOUT_W;
 
   // ---------------------------------------------------------------------------
   // Test constants
@@ -61,7 +78,15 @@ module tb_delay_readout;
   logic        [NUM_CH-1:0][TDC_TAPS-1:0] dm_code;
   dly_result_t                            result;
 
-  oxbow_delay_readout u_dut (
+  // Parameters of the unit, passed once the RTL units take them
+
+  oxbow_delay_readout #(
+      .NUM_CH(NUM_CH),
+      .DAC_BITS(DAC_BITS),
+      .SETTLE_CYC(SETTLE_CYC),
+      .SM_SETTINGS(SM_SETTINGS),
+      .TDC_TAPS(TDC_TAPS)
+  ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .tb_i       (timebase),
@@ -155,10 +180,10 @@ module tb_delay_readout;
   // ---------------------------------------------------------------------------
   function automatic timebase_t slot_edge(int unsigned slot, int unsigned cyc);
     timebase_t edge_tb;
-    edge_tb = slot_timebase(slot, cyc, 1'b0);
+    edge_tb = slot_timebase(SCHED, slot, cyc, 1'b0);
     // Outside the search the step index is a don't-care; this bench drives
     // it past the last step to show that the unit ignores it
-    if (edge_tb.phase == PH_REPORT) edge_tb.step_idx = STEP_IDX_W'(STEPS);
+    if (edge_tb.phase == PH_REPORT) edge_tb.step_idx = STEPS;
     return edge_tb;
   endfunction
 

@@ -3,9 +3,27 @@
 // specification, is compared with the unit at every edge while syncs, enable,
 // frame period and reset are driven through directed and random frames.
 
-module tb_frame_sched;
+module tb_frame_sched #(
+    parameter int unsigned NUM_CH = 16,
+    parameter int unsigned DAC_BITS = 10,
+    parameter int unsigned SETTLE_CYC = 16,
+    parameter int unsigned SM_SETTINGS = 4,
+    parameter int unsigned SYNC_OFS = 256
+);
   import oxbow_monitor_pkg::*;
   import oxbow_unit_tb_pkg::*;
+
+  // Derived figures of the specification (section 2, reset values of 9.3)
+  localparam unit_sched_t SCHED = unit_sched(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned SLOT_CYC = spec_slot_cyc(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned FRAME_BUSY = spec_frame_busy(
+      NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
+  );
+  localparam int unsigned SYNC_LAT = SPEC_SYNC_LAT;
+  localparam int unsigned T_FRAME_START = SPEC_T_FRAME_START;
+  localparam int unsigned FRAME_NUM_W = 16;  // frame number modulo 2^16
+  localparam int unsigned PERIOD_W = SPEC_PERIOD_W;
+  localparam logic [PERIOD_W-1:0] FRAME_PERIOD_RST = PERIOD_W'(SPEC_FRAME_PERIOD_RST);
 
   localparam int unsigned CLK_HALF = 10;
   localparam int unsigned DRIVE_DELAY = 1;
@@ -81,7 +99,15 @@ module tb_frame_sched;
   int unsigned                    count_resets;
   int unsigned                    count_clamped;
 
-  oxbow_frame_sched dut (
+  // Parameters of the unit, passed once the RTL units take them
+
+  oxbow_frame_sched #(
+      .NUM_CH(NUM_CH),
+      .DAC_BITS(DAC_BITS),
+      .SETTLE_CYC(SETTLE_CYC),
+      .SM_SETTINGS(SM_SETTINGS),
+      .SYNC_OFS(SYNC_OFS)
+  ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .sync_i        (sync),
@@ -115,12 +141,16 @@ module tb_frame_sched;
   function automatic timebase_t frame_timebase(input longint at_edge);
     timebase_t frame_tb;
     longint    frame_t;
-    frame_tb = idle_timebase(1'b0);
+    frame_tb = idle_timebase(SCHED, 1'b0);
     if (ref_real) begin
       frame_t = at_edge - ref_start;
       if (frame_t >= longint'(SYNC_OFS) && frame_t < FB) begin
-        frame_tb = slot_timebase(int'((frame_t - SYNC_OFS) / SLOT_CYC),
-                                 int'((frame_t - SYNC_OFS) % SLOT_CYC), 1'b0);
+        frame_tb = slot_timebase(
+            SCHED,
+            int'((frame_t - SYNC_OFS) / SLOT_CYC),
+            int'((frame_t - SYNC_OFS) % SLOT_CYC),
+            1'b0
+        );
       end
       frame_tb.frame_start = (frame_t == longint'(T_FRAME_START));
     end
@@ -140,10 +170,16 @@ module tb_frame_sched;
       exp_cmp.slot_cyc = '0;
     end
     if (expected.phase != PH_SEARCH) begin
-      got_cmp.step_idx = '0;
-      got_cmp.step_cyc = '0;
-      exp_cmp.step_idx = '0;
-      exp_cmp.step_cyc = '0;
+      got_cmp.step_idx  = '0;
+      got_cmp.step_cyc  = '0;
+      exp_cmp.step_idx  = '0;
+      exp_cmp.step_cyc  = '0;
+      got_cmp.step_set  = '0;
+      got_cmp.step_sign = '0;
+      got_cmp.step_bit  = '0;
+      exp_cmp.step_set  = '0;
+      exp_cmp.step_sign = '0;
+      exp_cmp.step_bit  = '0;
     end
     return got_cmp === exp_cmp;
   endfunction
@@ -190,7 +226,7 @@ module tb_frame_sched;
       sync_prev      = 1'b0;
       rise_prev      = 1'b0;
       accept_pending = 1'b0;
-      exp_tb         = idle_timebase(1'b0);
+      exp_tb         = idle_timebase(SCHED, 1'b0);
       exp_frame      = '0;
       exp_early      = 1'b0;
       exp_missing    = 1'b0;

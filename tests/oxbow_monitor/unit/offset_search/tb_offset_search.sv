@@ -2,9 +2,28 @@
 // detector plant and a cycle-free reference search, both written from the
 // specification, check the β/S/SM drive of every step and the slot outcome.
 
-module tb_offset_search;
+module tb_offset_search #(
+    parameter int unsigned NUM_CH = 16,
+    parameter int unsigned DAC_BITS = 10,
+    parameter int unsigned SETTLE_CYC = 16,
+    parameter int unsigned SM_SETTINGS = 4
+);
   import oxbow_monitor_pkg::*;
   import oxbow_unit_tb_pkg::*;
+
+  // Derived figures of the specification (section 2, reset values of 9.3)
+  localparam unit_sched_t SCHED = unit_sched(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned STEP_CYC = SETTLE_CYC;
+  localparam int unsigned STEPS = spec_steps(DAC_BITS, SM_SETTINGS);
+  localparam int unsigned SLOT_CYC = spec_slot_cyc(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned C_CONNECT = SPEC_C_CONNECT;
+  localparam int unsigned C_FIRST_STEP = SPEC_C_FIRST_STEP;
+  localparam int unsigned C_DISCONNECT = spec_c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned SET_W = 2;  // record setting field 37:36
+  localparam int unsigned PERIOD_W = SPEC_PERIOD_W;
+  localparam int unsigned TIMEOUT_W = SPEC_TIMEOUT_W;
+  localparam logic [DAC_BITS-1:0] FLOOR_CODE_RST = DAC_BITS'(spec_floor_code_rst(DAC_BITS));
+  localparam logic [15:0] SM_TABLE_RST = SPEC_SM_TABLE_RST;
 
   localparam int unsigned CLK_HALF = 10;
   localparam int unsigned DRIVE_DELAY = 1;
@@ -16,11 +35,14 @@ module tb_offset_search;
   // The instrument contract: nine cycles after a change of β, S or SM before
   // the first possible sample; the pin is garbage at the eight edges before.
   localparam int unsigned SETTLE_GARBAGE_EDGES = 8;
-  // Sample positions in the step (spec 4.2): c0+9 .. c0+13
-  localparam int unsigned SAMPLE_FIRST_5 = 9;
-  localparam int unsigned SAMPLE_FIRST_3 = 11;
-  localparam int unsigned SAMPLE_ONLY_1 = 13;
+  // Sample positions in the step (spec 4.2): c0+9 .. c0+13 at SETTLE_CYC = 16
+  localparam int unsigned SAMPLE_ONLY_1 = spec_sample_last(SETTLE_CYC);
+  localparam int unsigned SAMPLE_FIRST_3 = SAMPLE_ONLY_1 - 2;
+  localparam int unsigned SAMPLE_FIRST_5 = SAMPLE_ONLY_1 - 4;
   localparam logic [DAC_BITS-1:0] CODE_FULL = '1;
+  localparam int CODE_FULL_INT = (1 << DAC_BITS) - 1;
+  // Full code of the last setting, in setting-0 codes (8,184 by default)
+  localparam int FULL_LAST_INT = CODE_FULL_INT * (1 << (SM_SETTINGS - 1));
   // Plant units: offsets in 1/8 LSB (1.25 uV), so every gain of 2^-a with
   // a <= 3 keeps the residual exact
   localparam int OFS_PER_LSB = 8;
@@ -94,7 +116,13 @@ module tb_offset_search;
   int unsigned resets;
   longint steps_checked;
 
-  oxbow_offset_search dut (
+  // Parameters of the unit, passed once the RTL units take them
+
+  oxbow_offset_search #(
+      .DAC_BITS(DAC_BITS),
+      .SETTLE_CYC(SETTLE_CYC),
+      .SM_SETTINGS(SM_SETTINGS)
+  ) dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .tb_i      (tb_drive),
@@ -305,7 +333,7 @@ module tb_offset_search;
 
   // Forced decisions: the sample edges carry a majority for the decision
   // (often the narrowest), every other edge of the step the opposite value.
-  task automatic build_forced_pattern(input filter_e filter);
+  function automatic void build_forced_pattern(input filter_e filter);
     int unsigned step_c0;
     int unsigned samples;
     int unsigned agreeing;
@@ -329,11 +357,11 @@ module tb_offset_search;
         end
       end
     end
-  endtask
+  endfunction
 
   // Decisions that make searches end at 0, at full code or anywhere, so that
   // finds land in every setting and sign and some slots find nothing.
-  task automatic random_decisions();
+  function automatic void random_decisions();
     int unsigned search_kind;
     for (int unsigned search = 0; search < 2 * SM_SETTINGS; search++) begin
       search_kind = $urandom_range(5);
@@ -345,7 +373,7 @@ module tb_offset_search;
         endcase
       end
     end
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Checks at the falling edge: the timebase still holds the edge just passed.
@@ -369,20 +397,19 @@ module tb_offset_search;
     end else if (tb_drive.in_slot) begin
       cyc = tb_drive.slot_cyc;
       if (tb_drive.connect) result_window = 1'b0;
+      // Noisy plant: at each step start and at the disconnect, the decision
+      // of the step just ended comes from the pins at its sample edges; the
+      // decisions so far fix the trial of this step and the outcome.
+      if (slot_enabled && cur_case.drive == DRIVE_PLANT_NOISE && cyc > C_FIRST_STEP &&
+          cyc <= C_DISCONNECT && (cyc - C_FIRST_STEP) % STEP_CYC == 0) begin
+        step = (cyc - C_FIRST_STEP) / STEP_CYC;
+        decisions[step-1] = decision_from_pins(step - 1, cfg_drive.filter);
+        reference_search(1'b0, cur_case, cfg_drive);
+      end
       if (slot_enabled && cyc >= C_FIRST_STEP && cyc < C_DISCONNECT) begin
         step = (cyc - C_FIRST_STEP) / STEP_CYC;
-        if ((cyc - C_FIRST_STEP) % STEP_CYC == 0 && cur_case.drive == DRIVE_PLANT_NOISE) begin
-          // Noisy plant: the decisions so far come from the pins at the
-          // sample edges; they fix the trial of this step.
-          if (step > 0) decisions[step-1] = decision_from_pins(step - 1, cfg_drive.filter);
-          reference_search(1'b0, cur_case, cfg_drive);
-        end
         expected = exp_drive[step];
         if ((cyc - C_FIRST_STEP) % STEP_CYC == 0) steps_checked++;
-      end
-      if (slot_enabled && cyc == C_DISCONNECT && cur_case.drive == DRIVE_PLANT_NOISE) begin
-        decisions[STEPS-1] = decision_from_pins(STEPS - 1, cfg_drive.filter);
-        reference_search(1'b0, cur_case, cfg_drive);
       end
       if (slot_enabled && cyc == C_DISCONNECT + 2) begin
         result_window = 1'b1;
@@ -424,79 +451,6 @@ module tb_offset_search;
     if (checking) check_edge();
   end
 
-  // ---------------------------------------------------------------------------
-  // Stimulus: inputs change just after the falling edge.
-  // ---------------------------------------------------------------------------
-  task automatic tick();
-    @(negedge clk);
-    #(DRIVE_DELAY);
-  endtask
-
-  task automatic idle_cycles(input int unsigned count);
-    repeat (count) begin
-      tick();
-      tb_drive = idle_timebase(!dont_care_zero);
-      comp = $urandom_range(1);
-      last_drive = '{dac_beta, dac_sign, sm_out};
-    end
-  endtask
-
-  // comp_i for the coming edge at slot cycle cyc
-  function automatic bit comp_value(input int unsigned cyc);
-    dac_drive_t now_drive;
-    real        noise;
-    now_drive = '{dac_beta, dac_sign, sm_out};
-    if (now_drive != last_drive) garbage_left = SETTLE_GARBAGE_EDGES;
-    last_drive = now_drive;
-    if (cur_case.drive == DRIVE_FORCED) return forced_pattern[cyc];
-    if (garbage_left > 0) begin
-      garbage_left--;
-      return $urandom_range(1);
-    end
-    noise = (cur_case.drive == DRIVE_PLANT_NOISE) ? NOISE_SIGMA_LSB * gaussian() : 0.0;
-    return plant_comp(
-        cur_case.plant, cur_case.ofs_q, now_drive.beta, now_drive.sign, now_drive.sm, noise
-    );
-  endfunction
-
-  // One slot; a reset at slot cycle abort_cyc (-1: none) abandons it.
-  task automatic run_slot(input int unsigned slot, input slot_case_t slot_case,
-                          input int abort_cyc);
-    cur_case = slot_case;
-    if (slot_case.drive == DRIVE_FORCED) begin
-      random_decisions();
-      build_forced_pattern(cfg_drive.filter);
-      reference_search(1'b0, slot_case, cfg_drive);
-      forced_slots++;
-    end else begin
-      reference_search(1'b1, slot_case, cfg_drive);
-      if (slot_case.drive == DRIVE_PLANT_NOISE) noise_slots++;
-    end
-    if (cfg_drive.ofs_mask[slot]) filter_count[cfg_drive.filter]++;
-    else disabled_slots++;
-    for (int unsigned cyc = 0; cyc < SLOT_CYC; cyc++) begin
-      tick();
-      tb_drive = slot_timebase(slot, cyc, !dont_care_zero);
-      if (cyc == C_CONNECT) slot_enabled = cfg_drive.ofs_mask[slot];
-      comp = comp_value(cyc);
-      pins[cyc] = comp;
-      if (int'(cyc) == abort_cyc) begin
-        if ($urandom_range(1)) #(CLK_HALF / 2);
-        else #(CLK_HALF + CLK_HALF / 2);
-        rst_n = 1'b0;
-        resets++;
-        #(DRIVE_DELAY);
-        if (dac_beta !== '0 || dac_sign !== 1'b0 || sm_out !== '0) begin
-          report_error("beta/sign/sm not 0 at once when reset asserts");
-        end
-        // The timebase is reset with the unit; the reset spans rising edges.
-        idle_cycles($urandom_range(2, 6));
-        rst_n = 1'b1;
-        return;
-      end
-    end
-  endtask
-
   function automatic cfg_t random_cfg(input bit default_table);
     cfg_t cfg;
     cfg.filter       = filter_e'($urandom_range(3));
@@ -522,9 +476,10 @@ module tb_offset_search;
   function automatic int offset_in_setting(input int unsigned setting, input bit negative);
     int low_q;
     int high_q;
-    low_q  = (setting == 0) ? 2 * OFS_PER_LSB : OFS_PER_LSB * 1023 * (1 << (setting - 1)) + 8;
-    high_q = OFS_PER_LSB * 1022 * (1 << setting);
-    if (high_q > OFS_MAX_Q) high_q = OFS_MAX_Q;
+    low_q = (setting == 0) ? 2 * OFS_PER_LSB :
+        OFS_PER_LSB * CODE_FULL_INT * (1 << (setting - 1)) + OFS_PER_LSB;
+    high_q = OFS_PER_LSB * (CODE_FULL_INT - 1) * (1 << setting);
+    if (high_q > OFS_MAX_Q && low_q <= OFS_MAX_Q) high_q = OFS_MAX_Q;
     return negative ? -int'($urandom_range(low_q, high_q)) : int'($urandom_range(low_q, high_q));
   endfunction
 
@@ -545,94 +500,163 @@ module tb_offset_search;
     return slot_case;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Stimulus plan: the directed and random parts only queue jobs (no time
+  // passes); one driver process below plays the queue cycle by cycle.
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    JOB_IDLE,  // cycles outside the slots; rst_n rises after them if release_reset
+    JOB_CFG,   // a new active bank, between frames
+    JOB_SLOT   // one slot; a reset at slot cycle abort_cyc (-1: none) abandons it
+  } job_kind_e;
+
+  typedef struct {
+    job_kind_e   kind;
+    int unsigned count;
+    bit          release_reset;
+    cfg_t        cfg;
+    int unsigned slot;
+    slot_case_t  slot_case;
+    int          abort_cyc;
+  } job_t;
+
+  job_t jobs[$];
+
+  function automatic void plan_idle(input int unsigned count, input bit release_reset);
+    job_t job;
+    job = '{
+        kind: JOB_IDLE,
+        count: count,
+        release_reset: release_reset,
+        cfg: '0,
+        slot: 0,
+        slot_case: make_case(PLANT_NORMAL, DRIVE_PLANT, 0),
+        abort_cyc: -1
+    };
+    jobs.push_back(job);
+  endfunction
+
+  function automatic void plan_cfg(input cfg_t cfg);
+    job_t job;
+    job = '{
+        kind: JOB_CFG,
+        count: 0,
+        release_reset: 1'b0,
+        cfg: cfg,
+        slot: 0,
+        slot_case: make_case(PLANT_NORMAL, DRIVE_PLANT, 0),
+        abort_cyc: -1
+    };
+    jobs.push_back(job);
+  endfunction
+
+  function automatic void plan_slot(input int unsigned slot, input slot_case_t slot_case,
+                                    input int abort_cyc);
+    job_t job;
+    job = '{
+        kind: JOB_SLOT,
+        count: 0,
+        release_reset: 1'b0,
+        cfg: '0,
+        slot: slot,
+        slot_case: slot_case,
+        abort_cyc: abort_cyc
+    };
+    jobs.push_back(job);
+  endfunction
+
   // A frame of consecutive slots; the configuration changes only between
   // frames, as the active bank does at the frame start.
-  task automatic run_frame(input cfg_t cfg, input slot_case_t cases[$], input int abort_slot);
+  function automatic void plan_frame(input cfg_t cfg, input slot_case_t cases[$],
+                                     input int abort_slot);
     int unsigned first_slot;
-    idle_cycles($urandom_range(1, MAX_GAP_CYC));
-    cfg_drive = cfg;
-    idle_cycles($urandom_range(1, MAX_GAP_CYC));
+    plan_idle($urandom_range(1, MAX_GAP_CYC), 1'b0);
+    plan_cfg(cfg);
+    plan_idle($urandom_range(1, MAX_GAP_CYC), 1'b0);
     first_slot = $urandom_range(NUM_CH - cases.size());
     foreach (cases[case_num]) begin
       if (case_num == abort_slot) begin
-        run_slot(first_slot + case_num, cases[case_num], $urandom_range(
-                 C_FIRST_STEP, C_DISCONNECT - 1));
+        plan_slot(first_slot + case_num, cases[case_num], $urandom_range(
+                  C_FIRST_STEP, C_DISCONNECT - 1));
         return;
       end
-      run_slot(first_slot + case_num, cases[case_num], -1);
+      plan_slot(first_slot + case_num, cases[case_num], -1);
     end
-  endtask
+  endfunction
 
-  task automatic single_slot(input cfg_t cfg, input slot_case_t slot_case);
+  function automatic void plan_single_slot(input cfg_t cfg, input slot_case_t slot_case);
     slot_case_t cases[$];
     cases.push_back(slot_case);
     cfg.ofs_mask = '1;
-    run_frame(cfg, cases, -1);
-  endtask
+    plan_frame(cfg, cases, -1);
+  endfunction
 
   // Directed cases of spec 5.3 and 5.4 with the default SM table
-  task automatic directed_slots();
+  function automatic void plan_directed();
     cfg_t       cfg;
-    slot_case_t cases   [$];
-    int         corner_q[$];
+    slot_case_t cases     [$];
+    int         corner_q  [$];
+    int         floor_int;
+    floor_int = int'(FLOOR_CODE_RST);
     cfg = random_cfg(1'b1);
     cfg.floor_code = FLOOR_CODE_RST;
     // Found in every setting with both signs
     for (int unsigned setting = 0; setting < SM_SETTINGS; setting++) begin
       for (int negative = 0; negative < 2; negative++) begin
-        single_slot(cfg, make_case(
-                    PLANT_NORMAL, DRIVE_PLANT, offset_in_setting(setting, negative[0])));
+        plan_single_slot(cfg, make_case(
+                         PLANT_NORMAL, DRIVE_PLANT, offset_in_setting(setting, negative[0])));
       end
     end
-    // Floor (200 uV), under one LSB, full code of setting 0 and of setting 3
+    // Floor (200 uV), under one LSB, full code of setting 0 and of the last setting
     corner_q = '{
         150 * OFS_PER_LSB / 10,
         -150 * OFS_PER_LSB / 10,
-        20 * OFS_PER_LSB,
-        20 * OFS_PER_LSB + 1,
-        -19 * OFS_PER_LSB,
-        -20 * OFS_PER_LSB,
+        floor_int * OFS_PER_LSB,
+        floor_int * OFS_PER_LSB + 1,
+        -(floor_int - 1) * OFS_PER_LSB,
+        -floor_int * OFS_PER_LSB,
         4,
         -4,
         0,
         OFS_PER_LSB,
         -OFS_PER_LSB,
-        1023 * OFS_PER_LSB,
-        1023 * OFS_PER_LSB + 1,
-        1024 * OFS_PER_LSB,
-        -1023 * OFS_PER_LSB,
-        -1022 * OFS_PER_LSB,
-        8184 * OFS_PER_LSB,
-        8184 * OFS_PER_LSB + 1,
-        8500 * OFS_PER_LSB,
-        -8500 * OFS_PER_LSB,
-        -8184 * OFS_PER_LSB,
+        CODE_FULL_INT * OFS_PER_LSB,
+        CODE_FULL_INT * OFS_PER_LSB + 1,
+        (CODE_FULL_INT + 1) * OFS_PER_LSB,
+        -CODE_FULL_INT * OFS_PER_LSB,
+        -(CODE_FULL_INT - 1) * OFS_PER_LSB,
+        FULL_LAST_INT * OFS_PER_LSB,
+        FULL_LAST_INT * OFS_PER_LSB + 1,
+        (FULL_LAST_INT + 316) * OFS_PER_LSB,
+        -(FULL_LAST_INT + 316) * OFS_PER_LSB,
+        -FULL_LAST_INT * OFS_PER_LSB,
         OFS_MIN_Q,
         -OFS_MIN_Q,
         OFS_MAX_Q,
         -OFS_MAX_Q
     };
     foreach (corner_q[corner_num]) begin
-      single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_PLANT, corner_q[corner_num]));
+      plan_single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_PLANT, corner_q[corner_num]));
     end
     // Comparator faults and the chopper fault (no solution at 90 mV)
-    single_slot(cfg, make_case(PLANT_STUCK_HIGH, DRIVE_PLANT, 0));
-    single_slot(cfg, make_case(PLANT_STUCK_LOW, DRIVE_PLANT, 0));
-    single_slot(cfg, make_case(PLANT_CHOPPER, DRIVE_PLANT, OFS_CHOPPER_Q));
-    single_slot(cfg, make_case(PLANT_CHOPPER, DRIVE_PLANT, -OFS_CHOPPER_Q));
-    single_slot(cfg, make_case(PLANT_CHOPPER, DRIVE_PLANT, 3000 * OFS_PER_LSB));
+    plan_single_slot(cfg, make_case(PLANT_STUCK_HIGH, DRIVE_PLANT, 0));
+    plan_single_slot(cfg, make_case(PLANT_STUCK_LOW, DRIVE_PLANT, 0));
+    plan_single_slot(cfg, make_case(PLANT_CHOPPER, DRIVE_PLANT, OFS_CHOPPER_Q));
+    plan_single_slot(cfg, make_case(PLANT_CHOPPER, DRIVE_PLANT, -OFS_CHOPPER_Q));
+    plan_single_slot(cfg, make_case(PLANT_CHOPPER, DRIVE_PLANT, 3000 * OFS_PER_LSB));
     // Every filter setting with decisions on exactly the sample edges
     for (int filter = 0; filter < 4; filter++) begin
       cfg.filter = filter_e'(filter);
       for (int unsigned rep = 0; rep < 6; rep++) begin
-        single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_FORCED, 0));
+        plan_single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_FORCED, 0));
       end
     end
-    // Floor code extremes
+    // Floor code extremes (1,000 LSB at 10 bits: under the full floor code)
     cfg.floor_code = '0;
-    single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_PLANT, 5 * OFS_PER_LSB));
+    plan_single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_PLANT, 5 * OFS_PER_LSB));
     cfg.floor_code = CODE_FULL;
-    single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_PLANT, 1000 * OFS_PER_LSB));
+    plan_single_slot(cfg, make_case(
+                     PLANT_NORMAL, DRIVE_PLANT, (CODE_FULL_INT * 1000 / 1023) * OFS_PER_LSB));
     // A disabled channel between enabled ones: its slot leaves the drive at 0
     cfg = random_cfg(1'b1);
     cases.delete();
@@ -641,21 +665,21 @@ module tb_offset_search;
     end
     cfg.ofs_mask = '1;
     cfg.ofs_mask[NUM_CH-2] = 1'b0;
-    idle_cycles(5);
-    cfg_drive = cfg;
-    idle_cycles(5);
+    plan_idle(5, 1'b0);
+    plan_cfg(cfg);
+    plan_idle(5, 1'b0);
     for (int unsigned slot_num = 0; slot_num < 3; slot_num++) begin
-      run_slot(NUM_CH - 3 + slot_num, cases[slot_num], -1);
+      plan_slot(NUM_CH - 3 + slot_num, cases[slot_num], -1);
     end
     // Reset in the middle of a search, then a clean slot
     cases.delete();
     cases.push_back(make_case(PLANT_NORMAL, DRIVE_PLANT, random_offset()));
     cfg.ofs_mask = '1;
-    run_frame(cfg, cases, 0);
-    single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_PLANT, random_offset()));
-  endtask
+    plan_frame(cfg, cases, 0);
+    plan_single_slot(cfg, make_case(PLANT_NORMAL, DRIVE_PLANT, random_offset()));
+  endfunction
 
-  task automatic random_slots(input int unsigned total);
+  function automatic void plan_random(input int unsigned total);
     cfg_t        cfg;
     slot_case_t  cases      [$];
     slot_case_t  slot_case;
@@ -680,8 +704,110 @@ module tb_offset_search;
         cases.push_back(slot_case);
       end
       abort_slot = ($urandom_range(15) == 0) ? int'($urandom_range(cases.size() - 1)) : -1;
-      run_frame(cfg, cases, abort_slot);
+      plan_frame(cfg, cases, abort_slot);
       done_slots += cases.size();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Driver: inputs change just after the falling edge, one cycle per pass.
+  // ---------------------------------------------------------------------------
+
+  // comp_i for the coming edge at slot cycle cyc
+  function automatic bit comp_value(input int unsigned cyc);
+    dac_drive_t now_drive;
+    real        noise;
+    now_drive = '{dac_beta, dac_sign, sm_out};
+    if (now_drive != last_drive) garbage_left = SETTLE_GARBAGE_EDGES;
+    last_drive = now_drive;
+    if (cur_case.drive == DRIVE_FORCED) return forced_pattern[cyc];
+    if (garbage_left > 0) begin
+      garbage_left--;
+      return $urandom_range(1);
+    end
+    noise = (cur_case.drive == DRIVE_PLANT_NOISE) ? NOISE_SIGMA_LSB * gaussian() : 0.0;
+    return plant_comp(
+        cur_case.plant, cur_case.ofs_q, now_drive.beta, now_drive.sign, now_drive.sm, noise
+    );
+  endfunction
+
+  // The reference of a slot, before its first cycle
+  function automatic void start_slot(input int unsigned slot, input slot_case_t slot_case);
+    cur_case = slot_case;
+    if (slot_case.drive == DRIVE_FORCED) begin
+      random_decisions();
+      build_forced_pattern(cfg_drive.filter);
+      forced_slots++;
+    end else if (slot_case.drive == DRIVE_PLANT_NOISE) begin
+      noise_slots++;
+    end
+    reference_search(slot_case.drive != DRIVE_FORCED, slot_case, cfg_drive);
+    if (cfg_drive.ofs_mask[slot]) filter_count[cfg_drive.filter]++;
+    else disabled_slots++;
+  endfunction
+
+  // The queue, played in order. An idle pass drives an idle edge; a slot pass
+  // drives slot cycle cyc of the job at the head of the queue.
+  task automatic drive_jobs();
+    job_t        job;
+    int unsigned cyc;
+    bit          have_job;
+    have_job = 1'b0;
+    cyc = 0;
+    while (have_job || jobs.size() != 0) begin
+      if (!have_job) begin
+        job = jobs.pop_front();
+        have_job = 1'b1;
+        cyc = 0;
+        if (job.kind == JOB_CFG) begin
+          cfg_drive = job.cfg;
+          have_job  = 1'b0;
+          continue;
+        end
+        if (job.kind == JOB_SLOT) start_slot(job.slot, job.slot_case);
+      end
+      if (job.kind == JOB_IDLE && cyc == job.count) begin
+        if (job.release_reset) rst_n = 1'b1;
+        have_job = 1'b0;
+        continue;
+      end
+      @(negedge clk);
+      #(DRIVE_DELAY);
+      if (job.kind == JOB_IDLE) begin
+        tb_drive   = idle_timebase(SCHED, !dont_care_zero);
+        comp       = $urandom_range(1);
+        last_drive = '{dac_beta, dac_sign, sm_out};
+      end else begin
+        tb_drive = slot_timebase(SCHED, job.slot, cyc, !dont_care_zero);
+        if (cyc == C_CONNECT) slot_enabled = cfg_drive.ofs_mask[job.slot];
+        comp = comp_value(cyc);
+        pins[cyc] = comp;
+        if (int'(cyc) == job.abort_cyc) begin
+          // An arbitrary point between two edges
+          if ($urandom_range(1)) #(CLK_HALF / 2);
+          else #(CLK_HALF + CLK_HALF / 2);
+          rst_n = 1'b0;
+          resets++;
+          #(DRIVE_DELAY);
+          if (dac_beta !== '0 || dac_sign !== 1'b0 || sm_out !== '0) begin
+            report_error("beta/sign/sm not 0 at once when reset asserts");
+          end
+          // The timebase is reset with the unit; the reset spans rising edges.
+          job = '{
+              kind: JOB_IDLE,
+              count: $urandom_range(2, 6),
+              release_reset: 1'b1,
+              cfg: '0,
+              slot: 0,
+              slot_case: cur_case,
+              abort_cyc: -1
+          };
+          cyc = 0;
+          continue;
+        end
+      end
+      cyc++;
+      if (job.kind == JOB_SLOT && cyc == SLOT_CYC) have_job = 1'b0;
     end
   endtask
 
@@ -702,17 +828,18 @@ module tb_offset_search;
     reference_self_check();
     rst_n = 1'b1;
     comp = 1'b0;
-    tb_drive = idle_timebase(!dont_care_zero);
+    tb_drive = idle_timebase(SCHED, !dont_care_zero);
     cfg_drive = random_cfg(1'b1);
     last_drive = '0;
     #(DRIVE_DELAY);
     rst_n = 1'b0;
     checking = 1'b1;
-    idle_cycles(3);
-    rst_n = 1'b1;
-    directed_slots();
-    random_slots(random_count);
-    idle_cycles(10);
+    plan_idle(3, 1'b1);
+    plan_directed();
+    plan_random(random_count);
+    plan_idle(10, 1'b0);
+    $display("%0d jobs queued", jobs.size());
+    drive_jobs();
     $display("slots checked %0d (%0d forced, %0d noisy), disabled %0d, resets %0d, steps %0d",
              slots_checked, forced_slots, noise_slots, disabled_slots, resets, steps_checked);
     $display("status OK %0d BELOW_FLOOR %0d NO_SOLUTION %0d STUCK_HIGH %0d STUCK_LOW %0d",

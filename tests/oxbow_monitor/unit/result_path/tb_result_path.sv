@@ -2,9 +2,34 @@
 // specification's record layout, drop rule, drop counter and exact FIFO
 // occupancy model, with nominal, throttled and stalled sinks, counter
 // clears, a real slot schedule and reset in operation. Seed: +seed=N.
-module tb_result_path;
+module tb_result_path #(
+    parameter int unsigned NUM_CH = 16,
+    parameter int unsigned DAC_BITS = 10,
+    parameter int unsigned SETTLE_CYC = 16,
+    parameter int unsigned SM_SETTINGS = 4,
+    parameter int unsigned TDC_TAPS = 8,
+    parameter int unsigned SYNC_OFS = 256,
+    parameter int unsigned FIFO_DEPTH = 32
+);
   import oxbow_monitor_pkg::*;
   import oxbow_unit_tb_pkg::*;
+
+  // Derived figures of the specification (section 2, reset values of 9.3)
+  localparam unit_sched_t SCHED = unit_sched(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned SLOT_CYC = spec_slot_cyc(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned FRAME_BUSY = spec_frame_busy(
+      NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
+  );
+  localparam int unsigned C_DISCONNECT = spec_c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned C_PUSH_OFS = C_DISCONNECT + SPEC_PUSH_OFS_AFTER;
+  localparam int unsigned C_PUSH_DLY = C_DISCONNECT + SPEC_PUSH_DLY_AFTER;
+  localparam int unsigned T_FRAME_START = SPEC_T_FRAME_START;
+  localparam int unsigned CH_W = SPEC_CH_W;
+  localparam int unsigned SET_W = 2;  // record setting field 37:36
+  localparam int unsigned TAPS_W = 4;  // record taps field 19:16
+  localparam int unsigned FRAME_NUM_W = 16;  // frame number modulo 2^16
+  localparam int unsigned DROP_CNT_W = 16;  // DROP_CNT 15:0
+  localparam int unsigned REC_W = 64;  // one record beat
 
   // ---------------------------------------------------------------------------
   // Clocking and run length
@@ -103,7 +128,11 @@ module tb_result_path;
   logic                          drop_event_o;
   logic                          error_event_o;
 
-  oxbow_result_path dut (
+  // Parameters of the unit, passed once the RTL units take them
+
+  oxbow_result_path #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .tb_i          (tb_i),
@@ -351,7 +380,7 @@ module tb_result_path;
     case (push_state)
       PUSH_GAP: begin
         if (gap_left == 0) begin
-          tb_i = slot_timebase(int'(next_slot), C_PUSH_OFS, 1'b0);
+          tb_i = slot_timebase(SCHED, int'(next_slot), C_PUSH_OFS, 1'b0);
           push_state = PUSH_OFS;
         end else begin
           gap_left--;
@@ -363,7 +392,7 @@ module tb_result_path;
         end
       end
       PUSH_OFS: begin
-        tb_i = slot_timebase(int'(next_slot), C_PUSH_DLY, 1'b0);
+        tb_i = slot_timebase(SCHED, int'(next_slot), C_PUSH_DLY, 1'b0);
         push_state = PUSH_DLY;
       end
       default: begin
@@ -371,7 +400,7 @@ module tb_result_path;
         gap_left  = $urandom_range(pcfg.gap_max, 0);
         randomize_results();
         if (gap_left == 0) begin
-          tb_i = slot_timebase(int'(next_slot), C_PUSH_OFS, 1'b0);
+          tb_i = slot_timebase(SCHED, int'(next_slot), C_PUSH_OFS, 1'b0);
           push_state = PUSH_OFS;
         end else begin
           gap_left--;
@@ -393,7 +422,7 @@ module tb_result_path;
     if ((frame_t >= SYNC_OFS) && (frame_t < FRAME_BUSY)) begin
       slot = (frame_t - SYNC_OFS) / SLOT_CYC;
       cyc  = (frame_t - SYNC_OFS) % SLOT_CYC;
-      tb_i = slot_timebase(slot, cyc, 1'b0);
+      tb_i = slot_timebase(SCHED, slot, cyc, 1'b0);
       // results valid from C_DISCONNECT + 2 to the next connect
       if (cyc == C_DISCONNECT + 2) randomize_results();
     end

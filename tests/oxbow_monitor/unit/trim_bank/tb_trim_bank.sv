@@ -2,9 +2,35 @@
 // of the specification's recalibration, spare request and preload rules,
 // first over whole frames of a real slot schedule, then over dense random
 // update strobes with resets in operation. +seed=N selects the stimulus.
-module tb_trim_bank;
+module tb_trim_bank #(
+    parameter int unsigned NUM_CH = 16,
+    parameter int unsigned DAC_BITS = 10,
+    parameter int unsigned SETTLE_CYC = 16,
+    parameter int unsigned SM_SETTINGS = 4,
+    parameter int unsigned SYNC_OFS = 256
+);
   import oxbow_monitor_pkg::*;
   import oxbow_unit_tb_pkg::*;
+
+  // Derived figures of the specification (section 2, reset values of 9.3)
+  localparam unit_sched_t SCHED = unit_sched(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned SLOT_CYC = spec_slot_cyc(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned FRAME_BUSY = spec_frame_busy(
+      NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
+  );
+  localparam int unsigned C_DISCONNECT = spec_c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned C_PUSH_OFS = C_DISCONNECT + SPEC_PUSH_OFS_AFTER;
+  localparam int unsigned C_TRIM_UPD = C_PUSH_OFS;
+  localparam int unsigned DM_TIMEOUT_MAX = spec_dm_timeout_max(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned T_FRAME_START = SPEC_T_FRAME_START;
+  localparam int unsigned TRIM_W = DAC_BITS + 1;  // trim {S, magnitude}
+  localparam int unsigned SET_W = 2;  // record setting field 37:36
+  localparam int unsigned PERIOD_W = SPEC_PERIOD_W;
+  localparam int unsigned TIMEOUT_W = SPEC_TIMEOUT_W;
+  localparam logic [PERIOD_W-1:0] FRAME_PERIOD_RST = PERIOD_W'(SPEC_FRAME_PERIOD_RST);
+  localparam logic [DAC_BITS-1:0] TRIM_LIMIT_RST = DAC_BITS'(spec_trim_limit_rst(DAC_BITS));
+  localparam logic [DAC_BITS-1:0] FLOOR_CODE_RST = DAC_BITS'(spec_floor_code_rst(DAC_BITS));
+  localparam logic [TIMEOUT_W-1:0] DM_TIMEOUT_RST = TIMEOUT_W'(DM_TIMEOUT_MAX);
 
   localparam int unsigned CLK_PERIOD = 20;  // default time unit
   localparam int unsigned DRIVE_SETTLE = 5;  // after the falling edge, before the check
@@ -31,7 +57,12 @@ module tb_trim_bank;
   logic [NUM_CH-1:0] spare_req;
   logic spare_event;
 
-  oxbow_trim_bank dut (
+  // Parameters of the unit, passed once the RTL units take them
+
+  oxbow_trim_bank #(
+      .NUM_CH  (NUM_CH),
+      .DAC_BITS(DAC_BITS)
+  ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .tb_i(tb),
@@ -85,7 +116,7 @@ module tb_trim_bank;
   function automatic timebase_t make_tb(logic in_slot, int unsigned slot_idx, int unsigned slot_cyc,
                                         logic frame_start);
     timebase_t desc;
-    desc = in_slot ? slot_timebase(slot_idx, slot_cyc, 1'b0) : idle_timebase(1'b0);
+    desc = in_slot ? slot_timebase(SCHED, slot_idx, slot_cyc, 1'b0) : idle_timebase(SCHED, 1'b0);
     desc.frame_start = frame_start;
     return desc;
   endfunction
