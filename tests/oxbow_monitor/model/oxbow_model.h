@@ -1,7 +1,8 @@
 /* oxbow_model.h: C model of oxbow-monitor for the top-level testbench (DPI-C).
  * Two parts: the plant (analog instruments the block drives) and a
- * cycle-level reference of the block's ports, both written from doc/spec.rst.
- * Every function is called from SystemVerilog; arguments are DPI scalars. */
+ * cycle-level reference of the block's ports, both written from
+ * doc/oxbow_monitor.rst. Every function is called from SystemVerilog; the
+ * configuration is set once, at time 0, by oxm_model_configure(). */
 #ifndef OXBOW_MODEL_H
 #define OXBOW_MODEL_H
 
@@ -10,6 +11,49 @@
 #ifdef __cplusplus
 extern "C" {
 #endif
+
+/* -------------------------------------------------------- configuration ---- */
+
+/* Parameters of the bench and the constants derived from them (section 2). */
+typedef struct {
+  int configured;
+  int num_ch;
+  int dac_bits;
+  int settle_cyc;
+  int sm_settings;
+  int tdc_taps;
+  int sync_ofs;
+  int fifo_depth;
+  int step_cyc;
+  int steps;
+  int slot_cyc;
+  int frame_cyc;
+  int frame_busy;
+  int c_disconnect;
+  int c_push_ofs;
+  int c_push_dly;
+  int dm_timeout_max;
+  int dac_full;
+  int tdc_full;
+  int ch_mask;
+  int timeout_mask;
+  int sm_table_mask;
+  int sm_table_rst;
+  int trim_limit_rst;
+  int floor_code_rst;
+  double lsb_uv; /* plant LSB at the detector input in setting 0 */
+} oxm_config_t;
+
+extern oxm_config_t oxm_cfg;
+
+/* Returns 0, or 1 when a parameter is outside the specification's range
+ * (the model then stays unconfigured and every later call stops the run). */
+int oxm_model_configure(int num_ch, int dac_bits, int settle_cyc, int sm_settings, int tdc_taps, int sync_ofs,
+                        int fifo_depth);
+/* Stops the simulation with an error if the model was never configured. */
+void oxm_require_config(void);
+/* Plant LSB in microvolts (10.24 mV / 2^DAC_BITS). */
+double oxm_plant_lsb_uv(void);
 
 /* ---------------------------------------------------------------- plant ---- */
 
@@ -49,17 +93,18 @@ int oxm_plant_dm_finish(int ch, int en, int cyc);
 int oxm_plant_dm_code(int ch, int finish);
 
 /* Noise-free result of the specification's search on the plant for an offset
- * and fault, packed as status<<16 | setting<<12 | sign<<11 | beta
- * (filter-independent). Uses the reset SM table unless sm_table != 0x3210. */
+ * and fault, packed as status<<20 | setting<<16 | sign<<15 | beta
+ * (filter-independent), with the SM table given. */
 int oxm_ideal_search(double offset_uv, int fault, int floor_code, int sm_table);
 
 /* ------------------------------------------------------ cycle reference ---- */
 
 /* One rising edge of clk_i. Arguments are the DUT inputs as sampled at this
- * edge. dm_code_lo holds channels 0..7 (8 bits each), dm_code_hi 8..15. */
+ * edge; dm_code holds dm_code_i[ch] of every channel (OXM_NUM_CH_MAX
+ * entries, those of absent channels ignored). */
 void oxm_ref_edge(int rst_n, int sync, int avs_address, int avs_read, int avs_write,
                   unsigned int avs_writedata, int avs_byteenable, int aso_ready, int comp,
-                  int dm_finish, long long dm_code_lo, long long dm_code_hi);
+                  int dm_finish, const int *dm_code);
 
 /* Expected outputs as held after the last edge. */
 int oxm_ref_sw(void);

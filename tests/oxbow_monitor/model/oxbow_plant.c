@@ -1,7 +1,9 @@
 /* oxbow_plant.c: plant model of the instruments oxbow-monitor drives: the
  * shared offset-voltage detector (specification 5.4) and the per-channel
  * SAR-ADC delay monitors (6.1), plus the noise-free search of 5.1 and 5.3.
- * Deterministic from oxm_plant_reset(seed): one xorshift64* generator. */
+ * Deterministic from oxm_plant_reset(seed): one xorshift64* generator.
+ * Offsets are in microvolts; the LSB scales with DAC_BITS so that the
+ * instrument's analog range stays the same (see oxm_model_configure). */
 #include <math.h>
 #include <stdint.h>
 
@@ -19,7 +21,7 @@ typedef struct {
   int dm_code;           /* thermometer code held while finish is high */
 } plant_channel_t;
 
-static plant_channel_t plant_ch[OXM_NUM_CH];
+static plant_channel_t plant_ch[OXM_NUM_CH_MAX];
 static double plant_noise_lsb = 0.0;
 static uint64_t plant_rng = 0x9E3779B97F4A7C15ULL;
 static int plant_gauss_cached = 0;
@@ -61,7 +63,10 @@ static double plant_rng_gauss(void) {
   return radius * cos(angle);
 }
 
-static int plant_valid_channel(int ch) { return ch >= 0 && ch < OXM_NUM_CH; }
+static int plant_valid_channel(int ch) {
+  oxm_require_config();
+  return ch >= 0 && ch < oxm_cfg.num_ch;
+}
 
 /* Index of the one channel connected by a switch mask, -1 if none or several.
  * spec reading: two closed channels must never happen; the plant then gives
@@ -69,7 +74,7 @@ static int plant_valid_channel(int ch) { return ch >= 0 && ch < OXM_NUM_CH; }
 static int plant_connected_channel(int sw) {
   int ch;
   int found = -1;
-  for (ch = 0; ch < OXM_NUM_CH; ch++) {
+  for (ch = 0; ch < oxm_cfg.num_ch; ch++) {
     if ((sw >> ch) & 1) {
       if (found >= 0) return -1;
       found = ch;
@@ -80,7 +85,7 @@ static int plant_connected_channel(int sw) {
 
 /* ----------------------------------------------------------- detector ---- */
 
-/* Offset seen at the detector in LSB (5.4): V_eff / 10 uV with
+/* Offset seen at the detector in LSB (5.4): V_eff / LSB with
  * V_eff = (-1)^SM3 * 2^-(SM1 + 2*SM2) * V_os; the chopper fault adds an
  * inversion whenever SM2 = 1. */
 static double plant_seen_lsb(double offset_uv, int fault, int sm) {
@@ -90,7 +95,7 @@ static double plant_seen_lsb(double offset_uv, int fault, int sm) {
   int invert = sm3 ^ ((fault == OXM_FAULT_CHOPPER) && sm2);
   double seen_uv = ldexp(offset_uv, -(sm1 + 2 * sm2));
   if (invert) seen_uv = -seen_uv;
-  return seen_uv / OXM_LSB_UV;
+  return seen_uv / oxm_cfg.lsb_uv;
 }
 
 /* comp = (r > 0), r = V_eff/LSB - sigma*beta + noise, sigma = +1 for S = 0
@@ -108,7 +113,8 @@ static int plant_decide(double offset_uv, int fault, int beta, int sign, int sm,
 
 void oxm_plant_reset(int seed) {
   int ch;
-  for (ch = 0; ch < OXM_NUM_CH; ch++) {
+  oxm_require_config();
+  for (ch = 0; ch < oxm_cfg.num_ch; ch++) {
     plant_ch[ch].offset_uv = 0.0;
     plant_ch[ch].fault = OXM_FAULT_NONE;
     plant_ch[ch].drift_uv = 0.0;
@@ -141,7 +147,7 @@ void oxm_plant_set_noise(double sigma_lsb) { plant_noise_lsb = sigma_lsb > 0.0 ?
 
 void oxm_plant_frame(void) {
   int ch;
-  for (ch = 0; ch < OXM_NUM_CH; ch++) plant_ch[ch].offset_uv += plant_ch[ch].drift_uv;
+  for (ch = 0; ch < oxm_cfg.num_ch; ch++) plant_ch[ch].offset_uv += plant_ch[ch].drift_uv;
 }
 
 int oxm_plant_random_bit(void) { return (int)(plant_rng_next() >> 63); }
@@ -153,7 +159,7 @@ int oxm_plant_comp(int sw, int beta, int sign, int sm) {
   double noise = 0.0;
   if (ch < 0) return oxm_plant_random_bit();
   if (plant_noise_lsb > 0.0) noise = plant_noise_lsb * plant_rng_gauss();
-  return plant_decide(plant_ch[ch].offset_uv, plant_ch[ch].fault, beta & OXM_DAC_FULL, sign & 1, sm & 7,
+  return plant_decide(plant_ch[ch].offset_uv, plant_ch[ch].fault, beta & oxm_cfg.dac_full, sign & 1, sm & 7,
                       noise);
 }
 
@@ -163,7 +169,7 @@ void oxm_plant_set_delay(int ch, int mode, int finish_cyc, int code) {
   if (!plant_valid_channel(ch)) return;
   plant_ch[ch].dm_mode = mode;
   plant_ch[ch].dm_finish_cyc = finish_cyc;
-  plant_ch[ch].dm_code = code & OXM_TDC_FULL;
+  plant_ch[ch].dm_code = code & oxm_cfg.tdc_full;
 }
 
 int oxm_plant_dm_finish(int ch, int en, int cyc) {
@@ -182,19 +188,20 @@ int oxm_plant_dm_finish(int ch, int en, int cyc) {
 int oxm_plant_dm_code(int ch, int finish) {
   if (plant_valid_channel(ch) && finish) return plant_ch[ch].dm_code;
   /* Outside the hold window of 6.1 the code is not defined. */
-  return (int)(plant_rng_next() >> 56) & OXM_TDC_FULL;
+  return (int)(plant_rng_next() >> (64 - oxm_cfg.tdc_taps)) & oxm_cfg.tdc_full;
 }
 
 /* ------------------------------------------------------- ideal search ---- */
 
 static int pack_search(int status, int setting, int sign, int beta) {
-  return (status << 16) | (setting << 12) | (sign << 11) | (beta & OXM_DAC_FULL);
+  return (status << 20) | (setting << 16) | (sign << 15) | (beta & oxm_cfg.dac_full);
 }
 
 /* The search of 5.1 run directly on the noise-free plant, one decision per
  * step, then the outcome table of 5.3 (first matching rank wins).
  * spec reading: sm_table is used as given (0x3210 is the reset table). */
 int oxm_ideal_search(double offset_uv, int fault, int floor_code, int sm_table) {
+  oxm_require_config();
   int setting;
   int sign;
   int bit;
@@ -202,11 +209,11 @@ int oxm_ideal_search(double offset_uv, int fault, int floor_code, int sm_table) 
   int every_decision_zero = 1;
   int every_result_zero = 1;
   int last_code = 0;
-  for (setting = 0; setting < OXM_SM_SETTINGS; setting++) {
+  for (setting = 0; setting < oxm_cfg.sm_settings; setting++) {
     int sm = (sm_table >> (4 * setting)) & 7;
     for (sign = 0; sign < 2; sign++) {
       int code = 0;
-      for (bit = OXM_DAC_BITS - 1; bit >= 0; bit--) {
+      for (bit = oxm_cfg.dac_bits - 1; bit >= 0; bit--) {
         int trial = code | (1 << bit);
         int decision = plant_decide(offset_uv, fault, trial, sign, sm, 0.0);
         every_decision_one &= decision;
@@ -214,9 +221,9 @@ int oxm_ideal_search(double offset_uv, int fault, int floor_code, int sm_table) 
         /* Keep the trial bit while the detector has not inverted. */
         if (decision != sign) code = trial;
       }
-      if (code > 0 && code < OXM_DAC_FULL) {
+      if (code > 0 && code < oxm_cfg.dac_full) {
         int status =
-            (setting == 0 && code < (floor_code & OXM_DAC_FULL)) ? OXM_OFS_BELOW_FLOOR : OXM_OFS_OK;
+            (setting == 0 && code < (floor_code & oxm_cfg.dac_full)) ? OXM_OFS_BELOW_FLOOR : OXM_OFS_OK;
         return pack_search(status, setting, sign, code);
       }
       if (code != 0) every_result_zero = 0;
@@ -224,7 +231,7 @@ int oxm_ideal_search(double offset_uv, int fault, int floor_code, int sm_table) 
     }
   }
   if (every_result_zero) return pack_search(OXM_OFS_BELOW_FLOOR, 0, 0, 0);
-  if (every_decision_one) return pack_search(OXM_OFS_STUCK_HIGH, OXM_SM_SETTINGS - 1, 1, last_code);
-  if (every_decision_zero) return pack_search(OXM_OFS_STUCK_LOW, OXM_SM_SETTINGS - 1, 1, last_code);
-  return pack_search(OXM_OFS_NO_SOLUTION, OXM_SM_SETTINGS - 1, 1, last_code);
+  if (every_decision_one) return pack_search(OXM_OFS_STUCK_HIGH, oxm_cfg.sm_settings - 1, 1, last_code);
+  if (every_decision_zero) return pack_search(OXM_OFS_STUCK_LOW, oxm_cfg.sm_settings - 1, 1, last_code);
+  return pack_search(OXM_OFS_NO_SOLUTION, oxm_cfg.sm_settings - 1, 1, last_code);
 }

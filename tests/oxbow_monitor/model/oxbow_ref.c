@@ -34,6 +34,7 @@
 #define A_FRAME_NUM 0x0F
 #define A_DROP_CNT 0x10
 #define A_SPARE 0x11
+#define A_PARAM3 0x12
 #define A_TRIM0 0x20
 #define ADDR_MASK 0x3F
 
@@ -46,16 +47,11 @@
 
 #define ID_VALUE 0x4F580100u
 #define FRAME_PERIOD_MASK 0xFFFFFF
-#define TIMEOUT_MASK 0x7FF
-#define SM_TABLE_MASK 0x7777 /* bit 4m+3 reads 0 */
-#define SM_TABLE_RST 0x3210
 #define FRAME_PERIOD_RST 25000
-#define TRIM_LIMIT_RST 1000
-#define FLOOR_CODE_RST 20
 #define DROP_CNT_MAX 0xFFFF
 #define FRAME_NUM_MASK 0xFFFF
-#define TRIM_SIGN_BIT (1 << OXM_DAC_BITS)
-#define TRIM_MASK ((1 << (OXM_DAC_BITS + 1)) - 1)
+#define TRIM_SIGN_BIT (1 << oxm_cfg.dac_bits)
+#define TRIM_MASK ((1 << (oxm_cfg.dac_bits + 1)) - 1)
 #define PRELOAD_PENDING_BIT 31
 
 /* Delay readout phases within a slot (6.2) */
@@ -105,11 +101,11 @@ typedef struct {
   int irq_en;
   int status;
   int drop_cnt;
-  int preload[OXM_NUM_CH];
+  int preload[OXM_NUM_CH_MAX];
   int preload_pending;
 
   /* trim_bank (7) */
-  int trim[OXM_NUM_CH];
+  int trim[OXM_NUM_CH_MAX];
   int spare;
 
   /* offset_search (5): the running search and the slot's outcome */
@@ -166,7 +162,7 @@ typedef struct {
 } ref_events_t;
 
 static ref_state_t ref;
-static uint64_t ref_fifo[OXM_FIFO_DEPTH];
+static uint64_t ref_fifo[OXM_FIFO_DEPTH_MAX];
 static int ref_initialized = 0;
 
 /* ------------------------------------------------------------- reset ---- */
@@ -174,13 +170,13 @@ static int ref_initialized = 0;
 static void ref_cfg_reset(ref_cfg_t *cfg) {
   cfg->filter = 0;
   cfg->frame_period = FRAME_PERIOD_RST;
-  cfg->ofs_mask = OXM_CH_MASK;
-  cfg->dly_mask = OXM_CH_MASK;
+  cfg->ofs_mask = oxm_cfg.ch_mask;
+  cfg->dly_mask = oxm_cfg.ch_mask;
   cfg->recal_mask = 0;
-  cfg->trim_limit = TRIM_LIMIT_RST;
-  cfg->dm_timeout = OXM_DM_TIMEOUT_MAX;
-  cfg->floor_code = FLOOR_CODE_RST;
-  cfg->sm_table = SM_TABLE_RST;
+  cfg->trim_limit = oxm_cfg.trim_limit_rst;
+  cfg->dm_timeout = oxm_cfg.dm_timeout_max;
+  cfg->floor_code = oxm_cfg.floor_code_rst;
+  cfg->sm_table = oxm_cfg.sm_table_rst;
 }
 
 /* Section 10: every control flop to its reset value, outputs safe. The reset
@@ -200,6 +196,7 @@ static void ref_reset(void) {
 }
 
 static void ref_ensure_init(void) {
+  oxm_require_config();
   if (!ref_initialized) ref_reset();
 }
 
@@ -220,7 +217,7 @@ static void fs_start_frame(int free_run) {
 
 /* WAIT (4.3): clearing ENABLE stops at once; a sync wins over the deadline. */
 static void fs_wait_edge(const ref_state_t *prev, int t_edge, int sync_rise) {
-  int period = prev->active.frame_period > OXM_FRAME_BUSY ? prev->active.frame_period : OXM_FRAME_BUSY;
+  int period = prev->active.frame_period > oxm_cfg.frame_busy ? prev->active.frame_period : oxm_cfg.frame_busy;
   int t_sample = t_edge - OXM_SYNC_LAT;
   if (!prev->enable) {
     ref.fs_state = FS_STOPPED;
@@ -270,7 +267,7 @@ static void frame_sched_edge(const ref_state_t *prev, int sync_rise, ref_events_
       events->frame_start = 1;
       break;
     case FS_BUSY:
-      if (t_edge < OXM_FRAME_BUSY + OXM_SYNC_LAT) {
+      if (t_edge < oxm_cfg.frame_busy + OXM_SYNC_LAT) {
         /* Sampled at t - 2 < FRAME_BUSY: ignored and flagged, even with
          * ENABLE low; timing untouched. */
         if (sync_rise) events->status_set |= ST_SYNC_EARLY;
@@ -289,15 +286,16 @@ static void frame_sched_edge(const ref_state_t *prev, int sync_rise, ref_events_
 
 /* ----------------------------------------------------- offset_search ---- */
 
-static int step_sign(int step) { return (step / OXM_DAC_BITS) % 2; }
-static int step_bit(int step) { return OXM_DAC_BITS - 1 - (step % OXM_DAC_BITS); }
-static int step_setting(int step) { return step / (2 * OXM_DAC_BITS); }
+static int step_sign(int step) { return (step / oxm_cfg.dac_bits) % 2; }
+static int step_bit(int step) { return oxm_cfg.dac_bits - 1 - (step % oxm_cfg.dac_bits); }
+static int step_setting(int step) { return step / (2 * oxm_cfg.dac_bits); }
 static int sm_pattern(const ref_cfg_t *cfg, int setting) { return (cfg->sm_table >> (4 * setting)) & 7; }
 
 /* First step cycle at which the decision logic takes a synchronized sample:
- * the pins at c0+13 / c0+11..13 / c0+9..13 reach it two edges later (4.2). */
+ * the pins at c0+STEP_CYC-3, and the 2 or 4 edges before it (c0+13 / 11..13 /
+ * 9..13 at STEP_CYC 16), reach it two edges later (4.2). */
 static int first_sample_cycle(int filter) {
-  int last = OXM_STEP_CYC - 1;
+  int last = oxm_cfg.step_cyc - 1;
   if (filter == 0) return last;
   if (filter == 1) return last - 2;
   return last - 4; /* 2, and the reserved 3 acts as 2 */
@@ -333,7 +331,7 @@ static void search_apply_decision(int step) {
   ref.sample_ones = 0;
   ref.sample_count = 0;
   if (bit != 0) return;
-  if (ref.code > 0 && ref.code < OXM_DAC_FULL) {
+  if (ref.code > 0 && ref.code < oxm_cfg.dac_full) {
     ref.found = 1;
     ref.found_beta = ref.code;
     ref.found_sign = sign;
@@ -381,7 +379,7 @@ static void search_outcome(const ref_cfg_t *cfg) {
   /* "Of the last search": setting SM_SETTINGS-1 with S = 1. */
   ref.ofs_beta = ref.last_code;
   ref.ofs_sign = 1;
-  ref.ofs_setting = OXM_SM_SETTINGS - 1;
+  ref.ofs_setting = oxm_cfg.sm_settings - 1;
 }
 
 /* One edge of the offset search in an enabled slot at slot cycle c (4.2). */
@@ -392,12 +390,12 @@ static void search_edge(const ref_cfg_t *cfg, int slot_c, int comp_seen) {
     search_slot_start();
     return;
   }
-  if (slot_c < OXM_CONNECT_CYC || slot_c > OXM_C_DISCONNECT) return;
-  step = (slot_c - OXM_CONNECT_CYC) / OXM_STEP_CYC;
-  step_c = (slot_c - OXM_CONNECT_CYC) % OXM_STEP_CYC;
+  if (slot_c < OXM_CONNECT_CYC || slot_c > oxm_cfg.c_disconnect) return;
+  step = (slot_c - OXM_CONNECT_CYC) / oxm_cfg.step_cyc;
+  step_c = (slot_c - OXM_CONNECT_CYC) % oxm_cfg.step_cyc;
   if (step_c == 0) {
     if (step > 0 && !ref.found) search_apply_decision(step - 1);
-    if (step == OXM_STEPS) {
+    if (step == oxm_cfg.steps) {
       /* Disconnect: beta, S and SM return to 0. */
       ref.beta = 0;
       ref.sign = 0;
@@ -422,16 +420,16 @@ static int ofs_is_error(int status) {
 static int popcount_taps(int code) {
   int tap;
   int ones = 0;
-  for (tap = 0; tap < OXM_TDC_TAPS; tap++) ones += (code >> tap) & 1;
+  for (tap = 0; tap < oxm_cfg.tdc_taps; tap++) ones += (code >> tap) & 1;
   return ones;
 }
 
 /* Thermometer decode (6.3). */
 static void delay_decode(int code) {
-  code &= OXM_TDC_FULL;
-  if (code == OXM_TDC_FULL) {
+  code &= oxm_cfg.tdc_full;
+  if (code == oxm_cfg.tdc_full) {
     ref.dly_status = OXM_DLY_OVERRANGE;
-    ref.dly_taps = OXM_TDC_TAPS;
+    ref.dly_taps = oxm_cfg.tdc_taps;
   } else if ((code & (code + 1)) == 0) {
     ref.dly_status = OXM_DLY_OK;
     ref.dly_taps = popcount_taps(code);
@@ -445,7 +443,7 @@ static void delay_decode(int code) {
  * channel's synchronized finish (pin two edges earlier), code_pin the
  * channel's dm_code_i sampled at this edge. */
 static void delay_edge(const ref_cfg_t *cfg, int slot_c, int finish_seen, int code_pin) {
-  int timeout = cfg->dm_timeout < OXM_DM_TIMEOUT_MAX ? cfg->dm_timeout : OXM_DM_TIMEOUT_MAX;
+  int timeout = cfg->dm_timeout < oxm_cfg.dm_timeout_max ? cfg->dm_timeout : oxm_cfg.dm_timeout_max;
   if (slot_c == 0) {
     ref.dly_phase = DLY_WATCH;
     ref.dly_capture_c = -1;
@@ -489,7 +487,7 @@ static void trim_update(const ref_cfg_t *cfg, int channel, ref_events_t *events)
    * rank-3 one (offset under one LSB), which gives trim {0, 0}. */
   if (ref.ofs_status != OXM_OFS_OK && ref.ofs_status != OXM_OFS_BELOW_FLOOR) return;
   /* A result of a coarser setting lies beyond the trim's setting-0 range. */
-  magnitude = ref.ofs_setting == 0 ? ref.ofs_beta : OXM_DAC_FULL;
+  magnitude = ref.ofs_setting == 0 ? ref.ofs_beta : oxm_cfg.dac_full;
   ref.trim[channel] = (ref.ofs_sign ? TRIM_SIGN_BIT : 0) | magnitude;
   if (magnitude >= cfg->trim_limit) events->spare_set |= 1 << channel;
 }
@@ -523,12 +521,12 @@ static uint64_t delay_record(int channel) {
  * rule of 8.2 (a pop at the same edge does not make room). */
 static void result_fifo_edge(ref_events_t *events, int aso_ready) {
   int pop = ref.fifo_head && aso_ready;
-  int drop = events->push && ref.fifo_count == OXM_FIFO_DEPTH;
+  int drop = events->push && ref.fifo_count == oxm_cfg.fifo_depth;
   int stored = events->push && !drop;
   int waiting = ref.fifo_count - ref.fifo_head;
   int head_held = ref.fifo_head && !pop;
   if (pop) {
-    ref.fifo_rd = (ref.fifo_rd + 1) % OXM_FIFO_DEPTH;
+    ref.fifo_rd = (ref.fifo_rd + 1) % oxm_cfg.fifo_depth;
     ref.fifo_count--;
   }
   ref.fifo_head = head_held || waiting > 0;
@@ -537,7 +535,7 @@ static void result_fifo_edge(ref_events_t *events, int aso_ready) {
     uint64_t record = events->push_record;
     if (ref.drop_pending) record |= (uint64_t)1 << 39;
     ref.drop_pending = 0;
-    ref_fifo[(ref.fifo_rd + ref.fifo_count) % OXM_FIFO_DEPTH] = record;
+    ref_fifo[(ref.fifo_rd + ref.fifo_count) % oxm_cfg.fifo_depth] = record;
     ref.fifo_count++;
   }
   if (drop) {
@@ -551,23 +549,22 @@ static void result_fifo_edge(ref_events_t *events, int aso_ready) {
 /* ------------------------------------------------------ slot schedule ---- */
 
 /* Everything that happens at an edge of a slot (4.2), on the active bank. */
-static void slot_edge(const ref_state_t *prev, int comp_seen, int finish_seen_mask, long long code_lo,
-                      long long code_hi, ref_events_t *events) {
+static void slot_edge(const ref_state_t *prev, int comp_seen, int finish_seen_mask, const int *dm_code,
+                      ref_events_t *events) {
   const ref_cfg_t *cfg = &prev->active;
-  int slot_t = ref.frame_t - OXM_SYNC_OFS;
-  int channel = slot_t / OXM_SLOT_CYC;
-  int slot_c = slot_t % OXM_SLOT_CYC;
+  int slot_t = ref.frame_t - oxm_cfg.sync_ofs;
+  int channel = slot_t / oxm_cfg.slot_cyc;
+  int slot_c = slot_t % oxm_cfg.slot_cyc;
   int ofs_enabled = (cfg->ofs_mask >> channel) & 1;
   int dly_enabled = (cfg->dly_mask >> channel) & 1;
-  unsigned long long code_word = (unsigned long long)(channel < 8 ? code_lo : code_hi);
-  int code_pin = (int)((code_word >> (8 * (channel % 8))) & OXM_TDC_FULL);
+  int code_pin = dm_code[channel] & oxm_cfg.tdc_full;
 
   /* afe_switch: connect and disconnect */
   if (slot_c == 0) {
     ref.slot_strobe = 1;
     ref.sw = ofs_enabled << channel;
     ref.dm_en = dly_enabled << channel;
-  } else if (slot_c == OXM_C_DISCONNECT) {
+  } else if (slot_c == oxm_cfg.c_disconnect) {
     ref.sw = 0;
     ref.dm_en = 0;
   }
@@ -576,13 +573,13 @@ static void slot_edge(const ref_state_t *prev, int comp_seen, int finish_seen_ma
   if (ofs_enabled) search_edge(cfg, slot_c, comp_seen);
   if (dly_enabled) delay_edge(cfg, slot_c, (finish_seen_mask >> channel) & 1, code_pin);
 
-  if (slot_c == OXM_C_PUSH_OFS && ofs_enabled) {
+  if (slot_c == oxm_cfg.c_push_ofs && ofs_enabled) {
     trim_update(cfg, channel, events);
     events->push = 1;
     events->push_record = offset_record(channel);
     if (ofs_is_error(ref.ofs_status)) events->status_set |= ST_ERROR;
   }
-  if (slot_c == OXM_C_PUSH_DLY && dly_enabled) {
+  if (slot_c == oxm_cfg.c_push_dly && dly_enabled) {
     events->push = 1;
     events->push_record = delay_record(channel);
     if (dly_is_error(ref.dly_status)) events->status_set |= ST_ERROR;
@@ -607,7 +604,7 @@ static int merge_field(int old_value, uint32_t writedata, uint32_t lanes, uint32
 
 static uint32_t read_register(const ref_state_t *prev, int address) {
   uint32_t value = 0;
-  if (address >= A_TRIM0 && address < A_TRIM0 + OXM_NUM_CH) {
+  if (address >= A_TRIM0 && address < A_TRIM0 + oxm_cfg.num_ch) {
     int channel = address - A_TRIM0;
     value = (uint32_t)prev->trim[channel] & TRIM_MASK;
     value |= (uint32_t)((prev->preload_pending >> channel) & 1) << PRELOAD_PENDING_BIT;
@@ -618,14 +615,17 @@ static uint32_t read_register(const ref_state_t *prev, int address) {
       value = ID_VALUE;
       break;
     case A_PARAM0:
-      value = (uint32_t)OXM_NUM_CH | ((uint32_t)OXM_DAC_BITS << 8) | ((uint32_t)OXM_SETTLE_CYC << 16) |
-              ((uint32_t)OXM_SM_SETTINGS << 24);
+      value = (uint32_t)oxm_cfg.num_ch | ((uint32_t)oxm_cfg.dac_bits << 8) | ((uint32_t)oxm_cfg.settle_cyc << 16) |
+              ((uint32_t)oxm_cfg.sm_settings << 24);
       break;
     case A_PARAM1:
-      value = (uint32_t)OXM_TDC_TAPS | ((uint32_t)OXM_FIFO_DEPTH << 8) | ((uint32_t)OXM_SYNC_OFS << 16);
+      value = (uint32_t)oxm_cfg.tdc_taps | ((uint32_t)oxm_cfg.fifo_depth << 8) | ((uint32_t)oxm_cfg.sync_ofs << 16);
       break;
     case A_PARAM2:
-      value = (uint32_t)OXM_SLOT_CYC | (((uint32_t)OXM_FRAME_CYC & 0xFFFFu) << 16);
+      value = (uint32_t)oxm_cfg.slot_cyc; /* 31:16 read 0 */
+      break;
+    case A_PARAM3:
+      value = (uint32_t)oxm_cfg.frame_cyc & 0xFFFFFFu; /* the full FRAME_CYC */
       break;
     case A_CTRL:
       value = (uint32_t)prev->enable | ((uint32_t)prev->hold << 1) | ((uint32_t)prev->shadow.filter << 4);
@@ -680,7 +680,7 @@ static uint32_t read_register(const ref_state_t *prev, int address) {
 /* Writes to the shadow bank and the RW registers (9.3). Sticky and counting
  * registers are handled with their events in csr_edge. */
 static void write_register(const ref_state_t *prev, int address, uint32_t writedata, uint32_t lanes) {
-  if (address >= A_TRIM0 && address < A_TRIM0 + OXM_NUM_CH) {
+  if (address >= A_TRIM0 && address < A_TRIM0 + oxm_cfg.num_ch) {
     int channel = address - A_TRIM0;
     /* A preload needs lane 0 or 1; it acts at the next shadow transfer. */
     if (lanes & 0xFFFFu) {
@@ -700,24 +700,24 @@ static void write_register(const ref_state_t *prev, int address, uint32_t writed
       ref.shadow.frame_period = merge_field(prev->shadow.frame_period, writedata, lanes, FRAME_PERIOD_MASK);
       break;
     case A_CH_EN:
-      ref.shadow.ofs_mask = merge_field(prev->shadow.ofs_mask, writedata, lanes, OXM_CH_MASK);
-      ref.shadow.dly_mask = merge_field(prev->shadow.dly_mask, writedata >> 16, lanes >> 16, OXM_CH_MASK);
+      ref.shadow.ofs_mask = merge_field(prev->shadow.ofs_mask, writedata, lanes, oxm_cfg.ch_mask);
+      ref.shadow.dly_mask = merge_field(prev->shadow.dly_mask, writedata >> 16, lanes >> 16, oxm_cfg.ch_mask);
       break;
     case A_RECAL_EN:
-      ref.shadow.recal_mask = merge_field(prev->shadow.recal_mask, writedata, lanes, OXM_CH_MASK);
+      ref.shadow.recal_mask = merge_field(prev->shadow.recal_mask, writedata, lanes, oxm_cfg.ch_mask);
       break;
     case A_TRIM_LIMIT:
-      ref.shadow.trim_limit = merge_field(prev->shadow.trim_limit, writedata, lanes, OXM_DAC_FULL);
+      ref.shadow.trim_limit = merge_field(prev->shadow.trim_limit, writedata, lanes, oxm_cfg.dac_full);
       break;
     case A_DM_TIMEOUT:
-      /* spec reading: stored as written; T = min(DM_TIMEOUT, 1310) at use. */
-      ref.shadow.dm_timeout = merge_field(prev->shadow.dm_timeout, writedata, lanes, TIMEOUT_MASK);
+      /* spec reading: stored as written; T = min(DM_TIMEOUT, DM_TIMEOUT_MAX) at use. */
+      ref.shadow.dm_timeout = merge_field(prev->shadow.dm_timeout, writedata, lanes, oxm_cfg.timeout_mask);
       break;
     case A_FLOOR_CODE:
-      ref.shadow.floor_code = merge_field(prev->shadow.floor_code, writedata, lanes, OXM_DAC_FULL);
+      ref.shadow.floor_code = merge_field(prev->shadow.floor_code, writedata, lanes, oxm_cfg.dac_full);
       break;
     case A_SM_TABLE:
-      ref.shadow.sm_table = merge_field(prev->shadow.sm_table, writedata, lanes, SM_TABLE_MASK);
+      ref.shadow.sm_table = merge_field(prev->shadow.sm_table, writedata, lanes, oxm_cfg.sm_table_mask);
       break;
     case A_IRQ_EN:
       ref.irq_en = merge_field(prev->irq_en, writedata, lanes, ST_MASK);
@@ -744,7 +744,7 @@ static void csr_edge(const ref_state_t *prev, int address, int read, int write, 
    * a write at this edge waits for the next transfer. */
   if (!prev->hold && (events->frame_start || prev->fs_state == FS_STOPPED)) {
     ref.active = prev->shadow;
-    for (channel = 0; channel < OXM_NUM_CH; channel++) {
+    for (channel = 0; channel < oxm_cfg.num_ch; channel++) {
       if ((prev->preload_pending >> channel) & 1) ref.trim[channel] = prev->preload[channel];
     }
     ref.preload_pending = 0;
@@ -753,7 +753,7 @@ static void csr_edge(const ref_state_t *prev, int address, int read, int write, 
   if (write) {
     write_register(prev, address, writedata, lanes);
     if (address == A_STATUS) status_clear = (int)(writedata & lanes & ST_MASK);
-    if (address == A_SPARE) spare_clear = (int)(writedata & lanes & OXM_CH_MASK);
+    if (address == A_SPARE) spare_clear = (int)(writedata & lanes & oxm_cfg.ch_mask);
     /* spec reading: "any write clears" DROP_CNT, whatever the byteenable. */
     if (address == A_DROP_CNT) drop_cnt_clear = 1;
   }
@@ -788,8 +788,7 @@ static void csr_edge(const ref_state_t *prev, int address, int read, int write, 
 /* ------------------------------------------------------------ one edge ---- */
 
 void oxm_ref_edge(int rst_n, int sync, int avs_address, int avs_read, int avs_write, unsigned int avs_writedata,
-                  int avs_byteenable, int aso_ready, int comp, int dm_finish, long long dm_code_lo,
-                  long long dm_code_hi) {
+                  int avs_byteenable, int aso_ready, int comp, int dm_finish, const int *dm_code) {
   ref_state_t prev;
   ref_events_t events;
   int sync_rise;
@@ -817,8 +816,8 @@ void oxm_ref_edge(int rst_n, int sync, int avs_address, int avs_read, int avs_wr
   sync_rise = prev.sync_ff2 && !prev.sync_ff3;
 
   frame_sched_edge(&prev, sync_rise, &events);
-  if (ref.fs_state == FS_BUSY && ref.frame_t >= OXM_SYNC_OFS && ref.frame_t < OXM_FRAME_BUSY) {
-    slot_edge(&prev, prev.comp_ff2, prev.finish_ff2, dm_code_lo, dm_code_hi, &events);
+  if (ref.fs_state == FS_BUSY && ref.frame_t >= oxm_cfg.sync_ofs && ref.frame_t < oxm_cfg.frame_busy) {
+    slot_edge(&prev, prev.comp_ff2, prev.finish_ff2, dm_code, &events);
   }
   result_fifo_edge(&events, aso_ready);
   csr_edge(&prev, avs_address, avs_read, avs_write, (uint32_t)avs_writedata, avs_byteenable, &events);
@@ -829,7 +828,7 @@ void oxm_ref_edge(int rst_n, int sync, int avs_address, int avs_read, int avs_wr
   ref.comp_ff2 = prev.comp_ff1;
   ref.comp_ff1 = comp & 1;
   ref.finish_ff2 = prev.finish_ff1;
-  ref.finish_ff1 = dm_finish & OXM_CH_MASK;
+  ref.finish_ff1 = dm_finish & oxm_cfg.ch_mask;
 }
 
 /* ------------------------------------------------------------ getters ---- */
@@ -879,7 +878,7 @@ unsigned int oxm_ref_readdata(void) {
 }
 int oxm_ref_trim(int ch) {
   ref_ensure_init();
-  return (ch >= 0 && ch < OXM_NUM_CH) ? ref.trim[ch] : 0;
+  return (ch >= 0 && ch < oxm_cfg.num_ch) ? ref.trim[ch] : 0;
 }
 int oxm_ref_spare(void) {
   ref_ensure_init();

@@ -1,0 +1,105 @@
+// tb_sync_gen: drives sync_i from a queue of pulses. The plan for the
+// next frame is made at t = 3 of every frame (virtual ones included), so the
+// soak's early, late, missing and deadline syncs follow the frame in progress.
+module tb_sync_gen
+  import oxbow_tb_pkg::*;
+#(
+    parameter tb_cfg_t CFG = CFG_DEFAULT
+) (
+    oxbow_tb_if dif
+);
+  `include "oxbow_tb_cfg.svh"
+
+  localparam int FIRST_SYNC_GAP = 20;  // virtual frame t = 3 to the first sync
+  localparam int NOMINAL_SYNC_MARGIN = 8;  // nominal period beyond FRAME_BUSY
+  // Free-run deadline P of the reset FRAME_PERIOD (clamped to FRAME_BUSY)
+  localparam int P_RESET = (int'(FRAME_BUSY) > int'(FRAME_PERIOD_RST)) ? int'(FRAME_BUSY) :
+      int'(FRAME_PERIOD_RST);
+  // Earliest early sync of the soak, clear of the frame's own sync pulse
+  localparam int EARLY_SYNC_LATEST = (int'(FRAME_BUSY) - 400 > 11) ? int'(FRAME_BUSY) - 400 : 11;
+
+  sync_mode_e sync_mode;
+  int sync_period;
+  sync_event_t sync_q[$];
+  int sync_high_left;
+  longint last_sync_edge;
+
+  function automatic void sync_schedule(longint edge_no, int width);
+    int idx;
+    sync_event_t ev;
+    ev.edge_no = edge_no;
+    ev.width = width;
+    idx = 0;
+    while (idx < sync_q.size() && sync_q[idx].edge_no < edge_no) idx++;
+    sync_q.insert(idx, ev);
+  endfunction
+
+  // Nominal syncs come a little after the busy window, and never after the
+  // deadline: where FRAME_BUSY reaches the reset period, at t = P, which a
+  // sync wins (4.3)
+  function automatic void set_nominal();
+    sync_mode = SYNC_NOMINAL;
+    sync_period = (int'(FRAME_BUSY) + NOMINAL_SYNC_MARGIN < P_RESET) ?
+        int'(FRAME_BUSY) + NOMINAL_SYNC_MARGIN : P_RESET;
+  endfunction
+
+  // Reactive sync plan, run at t = 3 of every frame (virtual ones included)
+  function automatic void plan_syncs();
+    int pick;
+    longint base;
+    base = u_trk.trk_ref;
+    if (u_trk.trk_virtual) begin
+      if (sync_mode != SYNC_MANUAL) sync_schedule(base + T_FRAME_START + FIRST_SYNC_GAP, 2);
+      return;
+    end
+    case (sync_mode)
+      SYNC_NOMINAL: sync_schedule(base + sync_period, rnd_range(2, 4));
+      SYNC_SOAK: begin
+        pick = rnd_range(0, 99);
+        if (pick < 62) begin
+          sync_schedule(base + FRAME_BUSY + rnd_range(0, 300), rnd_range(2, 4));
+        end else if (pick < 70) begin
+          sync_schedule(base + rnd_range(10, EARLY_SYNC_LATEST), rnd_range(2, 4));
+          sync_schedule(base + FRAME_BUSY + rnd_range(0, 300), rnd_range(2, 4));
+        end else if (pick < 76) begin
+          sync_schedule(base + FRAME_BUSY - 1, 2);
+          sync_schedule(base + FRAME_BUSY + 3 + rnd_range(0, 50), 2);
+        end else if (pick < 84) begin
+          // missing: the deadline starts a free-running frame
+        end else if (pick < 92) begin
+          sync_schedule(base + u_trk.trk_period, rnd_range(2, 4));
+        end else begin
+          sync_schedule(base + u_trk.trk_period + 1, 2);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Level of sync_i for the next edge (driven after the falling edge)
+  function automatic void drive_sync();
+    if (sync_high_left > 0) begin
+      dif.sync_i = 1'b1;
+      sync_high_left--;
+      return;
+    end
+    dif.sync_i = 1'b0;
+    while (sync_q.size() > 0 && sync_q[0].edge_no <= cycle) begin
+      tb_error($sformatf("sync pulse for edge_no %0d missed", sync_q[0].edge_no));
+      void'(sync_q.pop_front());
+    end
+    if (sync_q.size() > 0 && sync_q[0].edge_no == cycle + 1) begin
+      sync_event_t ev;
+      ev = sync_q.pop_front();
+      dif.sync_i = 1'b1;
+      sync_high_left = ev.width - 1;
+      last_sync_edge = ev.edge_no;
+    end
+  endfunction
+
+  initial begin
+    dif.sync_i = 1'b0;
+    sync_high_left = 0;
+  end
+
+endmodule
