@@ -860,43 +860,65 @@ specification by someone other than the unit's designer. Top-level tests
 (``tests/oxbow_monitor/top/``) run ``oxbow_monitor`` against the C model over DPI-C
 (``tests/oxbow_monitor/model/``), which gives both the plant and the expected records, trims
 and spare requests; no expected value is read from the design. Seeds are named
-in ``tests/cases/``. All top tests also run from random initial state
+in ``tests/cases/oxbow_monitor/``. All top tests also run from random initial state
 (``+verilator+rand+reset+2``) with assertions on. A cycle watchdog ends any
 test that stops making progress, as a failure.
 
-=================== =========================================== =====================================
-test                stimulus                                    pass criterion
-=================== =========================================== =====================================
-search_exact        >= 2,000 searches, offsets 0.21 to 70 mV,   every record's β, S, setting and
-                    both signs, every setting hit, no noise      status equal to the model
-search_noise        10,000 searches, σ_n = 0.5 LSB, 5-sample    >= 99 % within one code of the
-                    filter                                      noise-free result; misses printed
-timing_soak         20,000 slots, random Avalon-MM traffic,     every slot strobe and switch close
-                    random ST backpressure, early and missing   at exactly SYNC_OFS + k x 1,344 from
-                    syncs                                       its reference edge; largest
-                                                                variation printed, must be 0
-shadow              writes before and at the transfer edge,     new values act at the specified
-                    HOLD                                        frame only
-results_throttled   throttled sink forcing drops                records equal the model in order,
-                                                                drop flag after every drop,
-                                                                DROP_CNT right
-csr                 reset values, unmapped, byteenable, W1C,    read data equal to this section's
-                    interrupt                                   table and rules
-corner_search       offset under the floor, at full code of     statuses of 5.3, slot length
-                    setting 0 and of the last setting, no       unchanged
-                    solution, comparator stuck high and low
-reset_mid_search    reset in the middle of a search             outputs safe during reset, numbering
-                                                                restarts, records equal the model
-delay_codes         all 256 codes, timeout, early finish        status and taps equal the model
-recal_drift         offset drift walks the trim to TRIM_LIMIT   trims equal the model every frame;
-                                                                spare_req_o rises in the frame the
-                                                                model predicts
-fifo_pop_drop       a push into a full FIFO at the edge the     the push is dropped (8.2), the next
-                    sink accepts the head                       stored record is flagged, DROP_CNT
-                                                                right; outputs equal the model
-filter_settings     FILTER 0, 1, 2 and 3 under comparator       every output equal to the model at
-                    noise of 1 LSB                              every edge
-=================== =========================================== =====================================
+===================== =========================================== =====================================
+test                  stimulus                                    pass criterion
+===================== =========================================== =====================================
+search_exact          >= 2,000 searches, offsets 0.21 to 70 mV,   every record's β, S, setting and
+                      both signs, every setting hit, no noise      status equal to the model
+search_noise          10,000 searches, σ_n = 0.5 LSB, 5-sample    >= 99 % within one code of the
+                      filter                                      noise-free result; misses printed
+timing_soak           20,000 slots, random Avalon-MM traffic,     every slot strobe and switch close
+                      random ST backpressure, early and missing   at exactly SYNC_OFS + k x 1,344 from
+                      syncs                                       its reference edge; largest
+                                                                  variation printed, must be 0
+shadow                writes before and at the transfer edge,     new values act at the specified
+                      HOLD                                        frame only
+results_throttled     throttled sink forcing drops                records equal the model in order,
+                                                                  drop flag after every drop,
+                                                                  DROP_CNT right
+csr                   reset values, unmapped, byteenable, W1C,    read data equal to this section's
+                      interrupt                                   table and rules
+corner_search         offset under the floor, at full code of     statuses of 5.3, slot length
+                      setting 0 and of the last setting, no       unchanged
+                      solution, comparator stuck high and low
+reset_mid_search      reset in the middle of a search             outputs safe during reset, numbering
+                                                                  restarts, records equal the model
+delay_codes           all 2^TDC_TAPS codes (at 15 taps: 2,048     status and taps equal the model
+                      random codes of the named seed plus zero,
+                      all ones and every thermometer code),
+                      timeout, early finish
+recal_drift           offset drift walks the trim to TRIM_LIMIT   trims equal the model every frame;
+                                                                  spare_req_o rises in the frame the
+                                                                  model predicts
+fifo_pop_drop         a push into a full FIFO at the edge the     the push is dropped (8.2), the next
+                      sink accepts the head                       stored record is flagged, DROP_CNT
+                                                                  right; outputs equal the model
+filter_settings       FILTER 0, 1, 2 and 3 under comparator       every output equal to the model at
+                      noise of 1 LSB                              every edge
+ctrl_lane0_off        CTRL written with byte lane 0 off, then     ENABLE, HOLD and FILTER unchanged by
+                      lane 0 only, no lane, lanes 1-3 only        writes without lane 0; every output
+                                                                  equal to the model
+trim_pending_transfer TRIM[k] written at a transfer edge while    the transfer loads the pending value;
+                      TRIM[k] is pending, at t = 2, by lanes      the new one loads at the next
+                                                                  transfer (9.2)
+reset_bank_free_run   no sync after reset: two free-running       the active bank's reset values act:
+                      frames                                      period, CH_EN, RECAL_EN, DM_TIMEOUT,
+                                                                  FLOOR_CODE, SM_TABLE, FILTER,
+                                                                  TRIM_LIMIT
+===================== =========================================== =====================================
+
+The top tests run at the default parameters. search_exact, timing_soak
+(shortened), delay_codes, corner_search, results_throttled and
+reset_mid_search also run at two other configurations of
+``tests/cases/oxbow_monitor/configs.list``: small (NUM_CH = 3, DAC_BITS = 6,
+SETTLE_CYC = 20, SM_SETTINGS = 2, TDC_TAPS = 4, SYNC_OFS = 40, FIFO_DEPTH = 4)
+and max (16, 12, 64, 4, 15, 4095, 64). The plant's LSB is
+10.24 mV / 2^DAC_BITS. Lint and elaboration cover the same three
+configurations.
 
 A noise-search result is within one code when, with ``v = (-1)^S · β · 2^m``
 in setting-0 codes, ``|v_noisy - v_exact| <= 2^max(m_noisy, m_exact)``.
