@@ -1,84 +1,77 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys task of formal/oxbow_monitor/*.sby under build/formal/<task> and prints
-# one line per property. Exits non-zero unless every task is a proof (mode prove)
-# that ends in PASS: an undecided proof, a time-out, a missing tool, an sby error
-# or a listed property missing from the model is a FAIL.
+# run_formal.sh <block>: runs every task of formal/<block>/*.sby under
+# build/<block>/formal/, FORMAL_JOBS (4) at a time, and prints one line per task
+# and a summary. A proof passes only as PASS with every property of the .sby's
+# '# properties:' lines in the proved model; a cover task only as PASS (every
+# cover of the model reached) with every cover of its '# covers <task>:' line
+# ('# covers:' in a file without tasks) in the model. A missing tool, an sby error, a time-out, an undecided proof,
+# an unreached cover or a listed name missing from the model is a FAIL.
 set -u
 cd "$(dirname "$0")/.."
+BLOCK=${1:?usage: formal/run_formal.sh <block>}
+SRC=${FORMAL_DIR:-formal/$BLOCK}
+OUT=build/$BLOCK/formal
+LIMIT=${FORMAL_TASK_TIMEOUT:-540}
+JOBS=${FORMAL_JOBS:-4}
 export TMPDIR=/tmp
-BUILD=build/oxbow_monitor/formal
-TASK_TIMEOUT=${FORMAL_TASK_TIMEOUT:-90}
-mkdir -p "$BUILD"
 fail=0
-tasks=0
-
 for tool in sby yosys yosys-smtbmc yices-smt2 yosys-abc timeout; do
   command -v "$tool" >/dev/null || { echo "FAIL tool missing: $tool"; fail=1; }
 done
-[ $fail -eq 0 ] || { echo "formal: FAIL (tools missing)"; exit 1; }
-
-# The proofs run at the parameters of the package: print them.
-params=""
-for p in NUM_CH DAC_BITS SETTLE_CYC SM_SETTINGS TDC_TAPS SYNC_OFS FIFO_DEPTH; do
-  v=$(sed -n "s/^ *localparam int unsigned $p = \([0-9]*\);.*/\1/p" rtl/oxbow_monitor/oxbow_monitor_pkg.sv)
-  [ -n "$v" ] || { echo "FAIL cannot read parameter $p from rtl/oxbow_monitor/oxbow_monitor_pkg.sv"; fail=1; }
-  params="$params $p=$v"
-done
-echo "parameters (rtl/oxbow_monitor/oxbow_monitor_pkg.sv):$params"
-
 shopt -s nullglob
-sby_files=(formal/oxbow_monitor/*.sby)
-[ ${#sby_files[@]} -gt 0 ] || { echo "FAIL no .sby file in formal/"; exit 1; }
+files=("$SRC"/*.sby)
+[ ${#files[@]} -gt 0 ] || { echo "FAIL no .sby file in $SRC"; fail=1; }
+[ $fail -eq 0 ] || { echo "$BLOCK formal: FAIL"; exit 1; }
+rm -rf "$OUT" && mkdir -p "$OUT"
 
-for sby_file in "${sby_files[@]}"; do
-  base=$(basename "$sby_file" .sby)
-  expected=$(sed -n 's/^# properties://p' "$sby_file")
-  [ -n "$expected" ] || { echo "FAIL $base: no '# properties:' line"; fail=1; continue; }
-  if ! task_list=$(sby --dumptasks "$sby_file" 2>&1); then
-    echo "FAIL $base: sby cannot read the file: $task_list"; fail=1; continue
+# run_task <sby file> <task> <name>: one task; its result line goes to $OUT/<name>.result
+run_task() {
+  local sby=$1 task=$2 name=$3 dir=$OUT/$3 start=$SECONDS cfg mode want cell rc status why="" targs=()
+  [ -n "$task" ] && targs=("$task")
+  cfg=$(sby --dumpcfg "$sby" "${targs[@]}" 2>&1) || { echo "FAIL $name: sby cannot read the task" >"$dir.result"; return; }
+  mode=$(awk '$1 == "mode" {print $2; exit}' <<<"$cfg")
+  case $mode in
+    prove) want=$(sed -n 's/^# properties://p' "$sby"); cell=assert ;;
+    cover) want=$(sed -n "s/^# covers${task:+ $task}://p" "$sby"); cell=cover ;;
+    *) echo "FAIL $name: mode '$mode' is neither prove nor cover" >"$dir.result"; return ;;
+  esac
+  timeout "$LIMIT" sby -f -d "$dir" "$sby" "${targs[@]}" >"$dir.log" 2>&1
+  rc=$?
+  status=$(awk 'NR == 1 {print $1}' "$dir/status" 2>/dev/null)
+  local model missing=""
+  model=$(sed -n "s/^ *cell \\\$$cell \\\\\(.*\)$/\1/p" "$dir/model/design_prep.il" 2>/dev/null | sed 's/.*\.//')
+  for p in $want; do grep -qx "$p" <<<"$model" || missing="$missing $p"; done
+  if [ $rc -eq 124 ]; then why="time-out after $LIMIT s"
+  elif [ $rc -ne 0 ] || [ "$status" != PASS ]; then why="sby rc=$rc, status ${status:-none}"
+  elif ! grep -q 'DONE (PASS, rc=0)' "$dir.log"; then why="no 'DONE (PASS, rc=0)' in the log"
+  elif [ -z "$want" ]; then why="no names listed for this task in the .sby header"
+  elif [ -n "$missing" ]; then why="listed but not in the model:$missing"; fi
+  local what="$(wc -w <<<"$want") properties proved"
+  [ "$mode" = cover ] && what="$(wc -w <<<"$want") covers reached"
+  local engine; engine=$(awk '/^\[engines\]/ {e = 1; next} /^\[/ {e = 0} e && NF {print; exit}' <<<"$cfg")
+  if [ -z "$why" ]; then echo "PASS $name: $what ($engine, $((SECONDS - start)) s)"
+  else echo "FAIL $name: $why ($engine, $((SECONDS - start)) s, log $dir.log)"; fi >"$dir.result"
+}
+
+names=()
+for sby in "${files[@]}"; do
+  base=$(basename "$sby" .sby)
+  if ! tasks=$(sby --dumptasks "$sby" 2>&1); then
+    echo "FAIL $base: sby cannot read the file: $tasks" >"$OUT/$base.result"; names+=("$base"); continue
   fi
-  [ -n "$task_list" ] || task_list="-"
-  for task in $task_list; do
-    if [ "$task" = "-" ]; then name=$base; targs=(); else name=${base}_$task; targs=("$task"); fi
-    tasks=$((tasks + 1))
-    cfg=$(sby --dumpcfg "$sby_file" "${targs[@]}")
-    if ! grep -qx 'mode prove' <<<"$cfg"; then
-      echo "FAIL $name: not a proof (no 'mode prove')"; fail=1; continue
-    fi
-    engine=$(awk '/^\[engines\]/ {e = 1; next} /^\[/ {e = 0} e && NF {print; exit}' <<<"$cfg")
-    start=$SECONDS
-    timeout "$TASK_TIMEOUT" sby -f -d "$BUILD/$name" "$sby_file" "${targs[@]}" >"$BUILD/$name.log" 2>&1
-    rc=$?
-    secs=$((SECONDS - start))
-    status=$(awk 'NR == 1 {print $1}' "$BUILD/$name/status" 2>/dev/null)
-    verdict=FAIL
-    if [ $rc -eq 124 ]; then why="time-out after $TASK_TIMEOUT s"
-    elif [ $rc -ne 0 ] || [ "$status" != PASS ]; then why="sby rc=$rc, status ${status:-none}"
-    elif ! grep -q 'DONE (PASS, rc=0)' "$BUILD/$name.log"; then why="no 'DONE (PASS, rc=0)' in the log"
-    else verdict=PASS; why="proved"; fi
-    # Every listed property must be an assertion of the model that was proved
-    model_props=$(sed -n 's/^ *cell \$assert \\\([A-Za-z0-9_]*\)$/\1/p' "$BUILD/$name/model/design_prep.il" 2>/dev/null)
-    for prop in $expected; do
-      if grep -qx "$prop" <<<"$model_props"; then
-        echo "$verdict $name $prop"
-      else
-        echo "FAIL $name $prop (not in the model)"
-        [ "$verdict" = PASS ] && why="listed property missing from the model"
-        verdict=FAIL
-      fi
-    done
-    failed=$(sed -n 's/.*failed assertion \([^ ]*\) .*/\1/p' "$BUILD/$name.log" | sort -u | tr '\n' ' ')
-    [ -n "$failed" ] && echo "     $name failed or unproved: $failed"
-    helpers=$(grep -c '^h_' <<<"$model_props")
-    echo "$verdict $name: properties $(wc -w <<<"$expected"), helper invariants $helpers," \
-      "$engine, $secs s: $why (log $BUILD/$name.log)"
-    [ "$verdict" = PASS ] || fail=1
+  for task in ${tasks:-""}; do
+    names+=("${base}${task:+_$task}")
+    run_task "$sby" "$task" "${base}${task:+_$task}" &
+    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
   done
 done
+wait
 
-if [ $fail -eq 0 ] && [ $tasks -gt 0 ]; then
-  echo "formal: $tasks proofs, all PASS"
-else
-  echo "formal: FAIL"
-  exit 1
-fi
+pass=0
+for n in "${names[@]}"; do
+  line=$(cat "$OUT/$n.result" 2>/dev/null || echo "FAIL $n: no result")
+  echo "$line"
+  [[ "$line" == PASS* ]] && pass=$((pass + 1))
+done
+echo "$BLOCK formal: ${#names[@]} tasks, $pass PASS, $((${#names[@]} - pass)) FAIL"
+[ "$pass" -eq "${#names[@]}" ]

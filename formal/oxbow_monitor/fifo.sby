@@ -2,26 +2,36 @@
 # the bus, never exceeds FIFO_DEPTH; the sink never pops an empty FIFO; a
 # record is dropped only when the FIFO is full. Proved over result_path with
 # free timebase, configuration, results, sink ready and reset, by k-induction
-# and, independently, by abc pdr.
+# and, independently, by abc pdr, at the default and the small FIFO depth
+# (32 and 4); cover (small): a record dropped.
 # SVA twins in simulation: rtl/oxbow_monitor/oxbow_result_path.sv a_count_max,
 # a_no_pop_empty, a_drop_full.
 # properties: a_count_max a_no_pop_empty a_drop_full
+# covers cover_small: c_fifo_drop
 # Paths are relative to the repository root (formal/run_formal.sh runs sby there).
 
 [tasks]
-kind
-pdr
+kind_default kind defaults
+pdr_default pdr defaults
+kind_small kind small
+pdr_small pdr small
+cover_small cover small
 
 [options]
-mode prove
+kind: mode prove
 kind: depth 2
+pdr: mode prove
+cover: mode cover
+cover: depth 12
 
 [engines]
 kind: smtbmc yices
 pdr: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D OXB_PROVE_FIFO --top oxbow_formal_result oxbow_monitor_pkg.sv oxbow_ram_1r1w.sv oxbow_result_path.sv oxbow_formal_result.sv
+defaults: read_slang -D SYNTHESIS -D FORMAL -D OXB_PROVE_FIFO --top oxbow_formal_result oxbow_monitor_pkg.sv oxbow_ram_1r1w.sv oxbow_result_path.sv oxbow_formal_result.sv
+small: read_slang -D SYNTHESIS -D FORMAL -D OXB_PROVE_FIFO -G FIFO_DEPTH=4 --top oxbow_formal_result oxbow_monitor_pkg.sv oxbow_ram_1r1w.sv oxbow_result_path.sv oxbow_formal_result.sv
 prep -top oxbow_formal_result
 
 [files]

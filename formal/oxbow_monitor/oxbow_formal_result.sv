@@ -1,9 +1,12 @@
 // oxbow_formal_result: proof harness over result_path with free inputs (any
-// push pattern, any sink): FIFO occupancy bounds, drop only when full, and
-// Avalon-ST valid and data held until accepted.
+// push pattern, any sink) at the FIFO depth given by its parameter: FIFO
+// occupancy bounds, drop only when full, and Avalon-ST valid and data held
+// until accepted; a cover point shows a drop is reachable.
 module oxbow_formal_result
   import oxbow_monitor_pkg::*;
-(
+#(
+    parameter int unsigned FIFO_DEPTH = 32
+) (
     input logic         clk_i,
     input logic         rst_ni,
     input timebase_t    tb_i,
@@ -25,7 +28,9 @@ module oxbow_formal_result
   logic                  drop_event;
   logic                  error_event;
 
-  oxbow_result_path u_result_path (
+  oxbow_result_path #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_result_path (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .tb_i          (tb_i),
@@ -91,6 +96,13 @@ module oxbow_formal_result
         a_st_hold : assert (st_valid && (st_data == data_prev_q));
       end
 `endif
+    end
+  end
+
+  // Reachability (mode cover): a record dropped by a full FIFO
+  always_comb begin
+    if (!init_q && rst_ni) begin
+      c_fifo_drop : cover (drop_event);
     end
   end
 
