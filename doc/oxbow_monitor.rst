@@ -832,8 +832,9 @@ bound to the unit instances and connected to their ports and parameters
 only. They check frame start, BUSY, STOPPED, FREE_RUN, SYNC_EARLY and
 SYNC_MISSING against a reference model of 4.3, the slot spacing and count per
 frame, the switch and monitor-enable channel at each connect and
-break-before-make, one capture per slot and a stable delay result, and that
-a spare request and a trim change only for their causes.
+break-before-make, the push and trim-update strobe positions, each delay
+result against a port-level model of section 6 and its stability, and that a
+spare request and a trim change only for their causes and to their values.
 
 Formal (SymbiYosys, immediate assertions through read_slang; ``make
 formal``), each property also as concurrent SVA run in simulation (in the
@@ -849,8 +850,13 @@ bench checkers):
   only when full;
 * Avalon-ST: valid and data held until accepted.
 
-The proofs are unbounded (k-induction) at the default parameters, with free
-inputs and a reset only in the first step.
+The proofs are unbounded (k-induction; the FIFO and Avalon-ST properties also
+by abc pdr) at the default and at the small configuration of section 12,
+with free inputs and a reset only in the first step. Reachability covers at
+the small configuration show they are not vacuous: slot 0's connect after a
+sync, the last slot's disconnect, a free-running frame start and a FIFO
+drop. The deep covers follow one fixed input path (ENABLE set, a sync at the
+start, no reset), since a free-input search does not reach that depth.
 
 12. Test plan
 =============
