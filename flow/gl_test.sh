@@ -1,80 +1,74 @@
 #!/usr/bin/env bash
-# Gate-level checks of the oxbow_monitor netlist from the OpenROAD flow: the
-# reset check from X in Icarus (tests/oxbow_monitor/gl/tb_gl_reset.sv, PDK cell models) and
-# top-level tests of tests/oxbow_monitor/top/tb_top.sv in Verilator on the netlist flattened
-# over the Liberty cells. Any missing input, build error or time-out fails.
+# Gate-level checks of a block's synthesized netlist (make synth): the reset
+# check from X in Icarus (tests/<block>/gl/tb_gl_reset.sv on the PDK's cell
+# models) and top-level tests of tests/<block>/top in Verilator on the netlist
+# flattened over the Liberty cells, run by tests/run_tests.sh in a copy of the
+# tree whose file list is the package and the netlist. The bound checkers are
+# left out: they attach to unit instances, which the flat netlist does not
+# have. Any missing input, build error, failure or time-out fails.
+# Usage: flow/gl_test.sh <block>; FLOW_WORK, GL_NETLIST (e.g. the routed
+# 6_final.v) and GL_TESTS (top.list names of the default configuration) override.
 set -u
 cd "$(dirname "$0")/.."
-BUILD=build/oxbow_monitor/gl
-BLOCK=${1:-oxbow_monitor}
+BLOCK=${1:?usage: flow/gl_test.sh <block>}
 FLOW_WORK=${FLOW_WORK:-build/$BLOCK/flow}
-# Synthesis result by default; GL_NETLIST=.../6_final.v checks the routed one.
-NETLIST=${GL_NETLIST:-$FLOW_WORK/results/ihp-sg13g2/oxbow_monitor/base/1_2_yosys.v}
+NETLIST=${GL_NETLIST:-$FLOW_WORK/results/ihp-sg13g2/$BLOCK/base/1_2_yosys.v}
 GL_TESTS=${GL_TESTS:-shadow corner_search reset_mid_search}
 STDCELL=${PDK_ROOT:-/missing-PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_stdcell
 LIBERTY=$STDCELL/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+BUILD=$PWD/build/$BLOCK/gl
 export TMPDIR=/tmp
+rm -rf "$BUILD"
 mkdir -p "$BUILD"
-
-pass=0
 fail=0
-failed() { echo "FAIL $1"; fail=$((fail + 1)); }
-passed() { echo "PASS $1"; pass=$((pass + 1)); }
-verdict() { # <name> <rc> <log>: exit 0, TEST PASSED, and no failure line
-  if [ "$2" = 0 ] && grep -q "TEST PASSED" "$3" && ! grep -q "%Error\|TEST FAILED" "$3"; then
-    passed "$1"
-  else failed "$1 (rc=$2, see $3)"; fi
-}
-finish() {
-  echo "gl-test: $pass passed, $fail failed (netlist $NETLIST)"
-  [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]
-  exit
-}
+failed() { echo "FAIL $1"; fail=1; }
 
-missing=0
-for tool in iverilog vvp yosys verilator timeout; do
-  command -v "$tool" >/dev/null || { failed "tool $tool not on PATH"; missing=1; }
+for tool in iverilog vvp yosys verilator; do
+  command -v "$tool" >/dev/null || failed "tool $tool not on PATH"
 done
-for file in "$NETLIST" "$STDCELL/verilog/sg13g2_stdcell.v" "$STDCELL/verilog/sg13g2_udp.v" \
-  "$LIBERTY" tests/oxbow_monitor/gl/tb_gl_reset.sv tests/oxbow_monitor/top/tb_top.sv tests/cases/oxbow_monitor/top.list; do
-  [ -f "$file" ] || { failed "missing $file"; missing=1; }
+for file in "$NETLIST" "$STDCELL/verilog/sg13g2_stdcell.v" "$STDCELL/verilog/sg13g2_udp.v" "$LIBERTY" \
+  "tests/$BLOCK/gl/tb_gl_reset.sv" "tests/cases/$BLOCK/top.list" "rtl/$BLOCK/${BLOCK}_pkg.sv"; do
+  [ -f "$file" ] || failed "missing $file"
 done
-[ "$missing" -eq 0 ] || finish
+[ "$fail" -eq 0 ] || { echo "gl-test: FAILED"; exit 1; }
 
-# 1. Reset from X in Icarus. -gno-specify: the cell models' timing checks are
-# not simulated (zero delay); their delayed nets alias the pins.
-if iverilog -g2012 -gno-specify -s tb_gl_reset -o "$BUILD/tb_gl_reset.vvp" tests/oxbow_monitor/gl/tb_gl_reset.sv \
-  "$NETLIST" "$STDCELL/verilog/sg13g2_stdcell.v" "$STDCELL/verilog/sg13g2_udp.v" \
-  >"$BUILD/build_gl_reset.log" 2>&1; then
-  timeout 600 vvp -n "$BUILD/tb_gl_reset.vvp" >"$BUILD/gl_reset.log" 2>&1
-  verdict gl_reset $? "$BUILD/gl_reset.log"
-else failed "build gl_reset (see $BUILD/build_gl_reset.log)"; fi
+# 1. Reset from X in Icarus; -gno-specify: zero delay, the cells' timing
+# checks are not simulated
+if iverilog -g2012 -gno-specify -s tb_gl_reset -o "$BUILD/tb_gl_reset.vvp" "tests/$BLOCK/gl/tb_gl_reset.sv" \
+  "$NETLIST" "$STDCELL/verilog/sg13g2_stdcell.v" "$STDCELL/verilog/sg13g2_udp.v" >"$BUILD/gl_reset.log" 2>&1 &&
+  timeout 600 vvp -n "$BUILD/tb_gl_reset.vvp" >>"$BUILD/gl_reset.log" 2>&1 &&
+  grep -q "TEST PASSED" "$BUILD/gl_reset.log" && ! grep -q "ERROR\|TEST FAILED" "$BUILD/gl_reset.log"; then
+  echo "PASS gl_reset"
+else
+  failed "gl_reset (see $BUILD/gl_reset.log)"
+fi
 
-# 2. Top-level tests in Verilator: cells as Liberty functions, flattened.
-# -ignore_miss_func: the clock-gate cells (unused here) lack a function.
-FLAT=$BUILD/oxbow_monitor_flat.v
-if ! yosys -q -l "$BUILD/flatten.log" -p "read_liberty -ignore_miss_func $LIBERTY; \
-  read_verilog $NETLIST; hierarchy -check -top oxbow_monitor; flatten; opt_clean -purge; \
-  write_verilog -noattr $FLAT" >/dev/null 2>&1; then
+# 2. Top-level tests: cells as Liberty functions (-ignore_miss_func: the
+# clock-gate cells, unused, have none), flattened into one module
+tree=$BUILD/tree
+mkdir -p "$tree/rtl" "$tree/tests/cases/$BLOCK"
+cp -r rtl/common "$tree/rtl/"
+cp tests/run_tests.sh "$tree/tests/"
+cp -r "tests/$BLOCK" "$tree/tests/"
+if ! yosys -q -l "$BUILD/flatten.log" -p "read_liberty -ignore_miss_func $LIBERTY; read_verilog $NETLIST; \
+  hierarchy -check -top $BLOCK; flatten; opt_clean -purge; write_verilog -noattr $tree/rtl/${BLOCK}_flat.v" \
+  >/dev/null 2>&1; then
   failed "flatten netlist (see $BUILD/flatten.log)"
-  finish
+else
+  cp "rtl/$BLOCK/${BLOCK}_pkg.sv" "$tree/rtl/"
+  printf 'rtl/%s_pkg.sv\nrtl/%s_flat.v\n' "$BLOCK" "$BLOCK" >"$tree/rtl/$BLOCK.f"
+  # The netlist has no parameters: the bench's, at their defaults, are not passed on
+  sed -i "\#tests/$BLOCK/checkers/#d" "$tree/tests/$BLOCK/top/build.args" 2>/dev/null
+  echo "-Wno-PINNOTFOUND" >>"$tree/tests/$BLOCK/top/build.args"
+  for test in $GL_TESTS; do
+    line=$(grep -E "^$test [^ ]+ [0-9]+( |$)" "tests/cases/$BLOCK/top.list" | grep -v -m1 " cfg=")
+    [ -n "$line" ] || failed "no default-configuration line of $test in tests/cases/$BLOCK/top.list"
+    echo "$line" >>"$tree/tests/cases/$BLOCK/top.list"
+  done
+  (cd "$tree" && JOBS=${GL_JOBS:-3} timeout 3600 bash tests/run_tests.sh "$BLOCK") >"$BUILD/top.out" 2>&1
+  grep "^PASS\|^FAIL" "$BUILD/top.out" | sed "s#(see #(see $tree/#"
+  grep -q "^FAIL" "$BUILD/top.out" && fail=1
+  [ "$(grep -c "^PASS" "$BUILD/top.out")" -ge 1 ] || failed "no top-level test passed on the netlist"
 fi
-VFLAGS=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  --x-initial unique --x-assign unique -Irtl/common -CFLAGS -O1)
-if ! verilator "${VFLAGS[@]}" -j "${GL_JOBS:-3}" rtl/oxbow_monitor/oxbow_monitor_pkg.sv "$FLAT" tests/oxbow_monitor/top/*.sv \
-  tests/oxbow_monitor/model/*.c -CFLAGS -I"$PWD/tests/oxbow_monitor/model" -LDFLAGS -lm --top-module tb_top \
-  -Mdir "$BUILD/top" >"$BUILD/build_top.log" 2>&1; then
-  failed "build top on the netlist (see $BUILD/build_top.log)"
-  finish
-fi
-for test in $GL_TESTS; do
-  line=$(awk -v name="$test" '$1 == name {print; exit}' tests/cases/oxbow_monitor/top.list)
-  [ -n "$line" ] || { failed "top test $test not in tests/cases/oxbow_monitor/top.list"; continue; }
-  read -r _ seedname seed extra <<<"$line"
-  log=$BUILD/top_${test}_$seedname.log
-  # shellcheck disable=SC2086
-  timeout 1200 "$BUILD/top/Vtb_top" +test="$test" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" +seed="$seed" $extra >"$log" 2>&1
-  verdict "top_${test}_$seedname" $? "$log"
-done
-finish
+if [ "$fail" -eq 0 ]; then echo "gl-test: PASSED (netlist $NETLIST)"; else echo "gl-test: FAILED (netlist $NETLIST)"; fi
+exit "$fail"

@@ -1,82 +1,97 @@
 #!/usr/bin/env bash
-# Release checks of the routed oxbow_monitor from 'make pnr': the 20 ns clock,
-# every signal net routed, no detailed-route DRC violation, and no negative
-# setup or hold slack at the slow and fast corners on the extracted parasitics
+# Release checks of a block routed by 'make pnr': every clock of the block's
+# SDC (flow/<block>/constraint.sdc) present at its period, every signal net
+# routed, no detailed-route DRC violation, and no negative setup or hold slack
+# (worst and total) at the slow and fast corners on the extracted parasitics
 # of the final layout. Any missing result, metric or figure fails.
+# Usage: flow/pnr_check.sh <block>; FLOW_WORK overrides build/<block>/flow.
 set -u
 cd "$(dirname "$0")/.."
-BLOCK=${1:-oxbow_monitor}
+BLOCK=${1:?usage: flow/pnr_check.sh <block>}
 FLOW_WORK=${FLOW_WORK:-build/$BLOCK/flow}
-BASE=ihp-sg13g2/$BLOCK/base
-RESULTS=$FLOW_WORK/results/$BASE
-ROUTE_METRICS=$FLOW_WORK/logs/$BASE/5_2_route.json
-LIBS=${FLOW_HOME:-/missing-FLOW_HOME}/platforms/ihp-sg13g2/lib
+export RESULTS=$FLOW_WORK/results/ihp-sg13g2/$BLOCK/base
+export LIBS=${FLOW_HOME:-/missing-FLOW_HOME}/platforms/ihp-sg13g2/lib
+export SDC=flow/$BLOCK/constraint.sdc
+ROUTE_METRICS=$FLOW_WORK/logs/ihp-sg13g2/$BLOCK/base/5_2_route.json
 OUT=$FLOW_WORK/pnr_check.log
-TCL=$FLOW_WORK/pnr_check.tcl
 export TMPDIR=/tmp
 
-missing=0
-for file in "$RESULTS/6_final.odb" "$RESULTS/6_final.sdc" "$RESULTS/6_final.spef" \
-  "$ROUTE_METRICS" "$LIBS/sg13g2_stdcell_slow_1p08V_125C.lib" \
-  "$LIBS/sg13g2_stdcell_fast_1p32V_m40C.lib"; do
-  [ -f "$file" ] || { echo "FAIL missing $file"; missing=1; }
+fail=0
+for file in "$SDC" "$RESULTS/6_final.odb" "$RESULTS/6_final.sdc" "$RESULTS/6_final.spef" "$ROUTE_METRICS" \
+  "$LIBS/sg13g2_stdcell_slow_1p08V_125C.lib" "$LIBS/sg13g2_stdcell_fast_1p32V_m40C.lib"; do
+  [ -f "$file" ] || { echo "FAIL missing $file"; fail=1; }
 done
-command -v openroad >/dev/null || { echo "FAIL openroad not on PATH"; missing=1; }
-[ "$missing" -eq 0 ] || { echo "pnr-check: FAILED"; exit 1; }
+command -v openroad >/dev/null || { echo "FAIL openroad not on PATH"; fail=1; }
+[ "$fail" -eq 0 ] || { echo "pnr-check: FAILED"; exit 1; }
 
-# Corner libraries as the flow's platform defines them (CORNERS = slow fast).
-cat >"$TCL" <<EOF
+# The clocks the block asks for: its SDC evaluated with every command but
+# create_clock stubbed out. Corners as the platform defines them (CORNERS = slow fast).
+timeout 1200 openroad -exit -no_init -threads 1 -no_splash /dev/stdin >"$OUT" 2>&1 <<'EOF'
+set sdc [interp create]
+$sdc eval {
+  set clocks {}
+  proc unknown {args} { return "" }
+  proc create_clock {args} {
+    set name [lsearch $args -name]
+    set period [lsearch $args -period]
+    lappend ::clocks [list [lindex $args [expr {$name + 1}]] [lindex $args [expr {$period + 1}]]]
+  }
+}
+$sdc eval [read [open $env(SDC)]]
+set expected [$sdc eval {set clocks}]
+puts "CHECK sdc_clocks [llength $expected]"
 define_corners slow fast
-read_liberty -corner slow $LIBS/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty -corner fast $LIBS/sg13g2_stdcell_fast_1p32V_m40C.lib
-read_db $RESULTS/6_final.odb
-read_sdc $RESULTS/6_final.sdc
-read_spef $RESULTS/6_final.spef
+read_liberty -corner slow $env(LIBS)/sg13g2_stdcell_slow_1p08V_125C.lib
+read_liberty -corner fast $env(LIBS)/sg13g2_stdcell_fast_1p32V_m40C.lib
+read_db $env(RESULTS)/6_final.odb
+read_sdc $env(RESULTS)/6_final.sdc
+read_spef $env(RESULTS)/6_final.spef
 set_propagated_clock [all_clocks]
-puts "CHECK clock_period_ns [get_property [get_clocks clk_i] period]"
+foreach clock $expected {
+  lassign $clock name period
+  if {[catch {get_property [get_clocks $name] period} actual] || $actual == ""} { set actual missing }
+  puts "CHECK clock_${name}_ns $actual $period"
+}
 set signal_nets 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
-  if {[\$net isSpecial] || [\$net getSigType] in {POWER GROUND}} { continue }
-  if {[llength [\$net getITerms]] + [llength [\$net getBTerms]] < 2} { continue }
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} { continue }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
   incr signal_nets
-  if {[\$net getWire] == "NULL"} { incr unrouted; puts "UNROUTED [\$net getName]" }
+  if {[$net getWire] == "NULL"} { incr unrouted; puts "UNROUTED [$net getName]" }
 }
-puts "CHECK signal_nets \$signal_nets"
-puts "CHECK unrouted_nets \$unrouted"
+puts "CHECK signal_nets $signal_nets"
+puts "CHECK unrouted_nets $unrouted"
 foreach corner {slow fast} {
   foreach {check min_max} {setup max hold min} {
-    set ws [expr {[sta::worst_slack_scene \$corner \$min_max] * 1e9}]
-    set tns [expr {[sta::total_negative_slack_scene_cmd \$corner \$min_max] * 1e9}]
-    puts [format "CHECK %s_%s_ws_ns %.3f" \$corner \$check \$ws]
-    puts [format "CHECK %s_%s_tns_ns %.3f" \$corner \$check \$tns]
+    puts [format "CHECK %s_%s_ws_ns %.3f" $corner $check [expr {[sta::worst_slack_scene $corner $min_max] * 1e9}]]
+    puts [format "CHECK %s_%s_tns_ns %.3f" $corner $check \
+      [expr {[sta::total_negative_slack_scene_cmd $corner $min_max] * 1e9}]]
   }
 }
 EOF
-timeout 1200 openroad -exit -no_init -threads 1 -no_splash "$TCL" >"$OUT" 2>&1
 rc=$?
-[ "$rc" -eq 0 ] || echo "FAIL openroad exited with $rc (see $OUT)"
+[ "$rc" -eq 0 ] || { echo "FAIL openroad exited with $rc (see $OUT)"; fail=1; }
 
-drc=$(python3 -c "import json,sys; print(json.load(open(sys.argv[1]))['detailedroute__route__drc_errors'])" \
-  "$ROUTE_METRICS" 2>/dev/null)
-fail=0
-[ "$rc" -eq 0 ] || fail=1
-figure() { awk -v key="$1" '$1 == "CHECK" && $2 == key {print $3}' "$OUT"; }
-need() { # <name> <value> <awk condition on v>: prints the figure, fails if absent or unmet
+need() { # <name> <value> <awk condition on v and e> [expected]: fails if absent or unmet
   if [ -z "$2" ]; then
-    echo "FAIL $1: no figure"
-    fail=1
-  elif awk -v v="$2" "BEGIN {exit !($3)}"; then
+    echo "FAIL $1: no figure"; fail=1
+  elif awk -v v="$2" -v e="${4:-}" "BEGIN { exit !($3) }"; then
     echo "PASS $1 = $2"
   else
-    echo "FAIL $1 = $2"
-    fail=1
+    echo "FAIL $1 = $2${4:+ (expected $4)}"; fail=1
   fi
 }
-need clock_period_ns "$(figure clock_period_ns)" "v == 20"
+figure() { awk -v key="$1" '$1 == "CHECK" && $2 == key { print $3; exit }' "$OUT"; }
+need sdc_clocks "$(figure sdc_clocks)" "v >= 1"
+need clocks_checked "$(grep -c "^CHECK clock_" "$OUT")" "v == e" "$(figure sdc_clocks)"
+while read -r _ name actual period; do
+  need "$name" "$actual" "v != \"missing\" && e != \"\" && v + 0 == e + 0" "$period"
+done < <(grep "^CHECK clock_" "$OUT")
 need signal_nets "$(figure signal_nets)" "v > 0"
 need unrouted_nets "$(figure unrouted_nets)" "v == 0"
-need route_drc_errors "$drc" "v == 0"
+need route_drc_errors "$(python3 -c "import json, sys; print(json.load(open(sys.argv[1]))['detailedroute__route__drc_errors'])" \
+  "$ROUTE_METRICS" 2>/dev/null)" "v == 0"
 for corner in slow fast; do
   for check in setup hold; do
     need "${corner}_${check}_ws_ns" "$(figure "${corner}_${check}_ws_ns")" "v >= 0"

@@ -1,125 +1,97 @@
 #!/usr/bin/env bash
-# Draws the mutant lines once: lists the candidate statement lines of the RTL
-# units, classes them control or datapath, and draws 15 of each with shuf on a
-# fixed random source, printed as the generated columns of mutants.tsv.
+# Draws the mutant lines of tests/cases/oxbow_monitor/mutants.tsv once, with shuf
+# on a seeded random source, from the RTL of a fixed commit, so the draw can be
+# repeated: bash tests/mutants/draw_mutants.sh [--list] [commit] [seed].
+# Candidates are the statement lines of the seven units (not the package, the
+# top-level wiring or rtl/common): no comment, declaration, port list, instance
+# port map, assertion or cover macro, unused-input sink, keyword-only line or
+# reset-branch header, and only lines whose code text occurs once in the file
+# (the table finds a fault's line by its text). Stratified: 3 lines of each
+# unit, then lines from the rest of the pool until control and datapath have
+# 15 each. Prints 'file line class code' per drawn line.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
+LIST=0
+[ "${1:-}" = --list ] && { LIST=1; shift; }
+COMMIT=${1:-0e2d48d}
+SEED=${2:-oxbow-monitor-1.0}
+UNITS="frame_sched afe_switch offset_search delay_readout trim_bank result_path csr"
+tmp=$(mktemp -d)
+trap 'rm -rf "$tmp"' EXIT
 
-# Candidates: statement lines of rtl/oxbow_*.sv except the package. Left out:
-# comments, declarations, port lists and instance port maps (wiring), assertion
-# and cover macros, checker-only code under `ifndef SYNTHESIS, lint sinks of
-# unused inputs, generate-time parameter checks, reset-branch headers, and
-# lines of punctuation or keywords only. A line is control when the register
-# or net it assigns (or, for a condition, any name in it) is a state, counter,
-# enable, strobe, flag or handshake of the pattern below; datapath otherwise.
-list_candidates() {
-  python3 - "$@" <<'PY'
+# A line is control when the signal it assigns, or for a condition any signal
+# it tests, sequences the work: a state, counter of time, strobe, enable, flag,
+# pointer or handshake. Datapath lines compute or move values: codes, results,
+# records, trims, configuration and read data, reported counts.
+candidates() { # <unit>: 'file line class code' of the unit's candidate lines at COMMIT
+  local file=rtl/oxbow_monitor/oxbow_$1.sv
+  git show "$COMMIT:$file" >"$tmp/$1.sv"
+  python3 - "$file" "$tmp/$1.sv" <<'PY'
 import re, sys
-CONTROL = re.compile(r"\b(state_[dq]|busy\w*|stopped\w*|no_ref_[dq]|real_frame_[dq]|free_pend_[dq]"
-    r"|free_run\w*|sample_t_[dq]|sample_busy|deadline|accept_sync|start_\w+|slot0_start"
-    r"|sync_(rise|prev_q|level|early\w*|missing\w*)|frame_num\w*|frame_o|tb_[dq]"
-    r"|in_slot|connect|disconnect|phase|step_(start|idx|cyc)|slot_(cyc|idx)|push(_ofs|_dly|_error)?"
-    r"|pop|trim_upd\w*|frame_start|sw_[dq]|dm_en_[dq]|strobe_q|active_[dq]|pending_[dq]"
-    r"|ones_[dq]|apply|search_end|found\w*|in_search|in_window|classify_q|count_[dq]|waiting"
-    r"|[wr][rd]_ptr_[dq]|head_valid_[dq]|head_kept|full|drop\w*|stored|storage_busy|reload"
-    r"|transfer|hold_[dq]|enable_[dq]|rvalid_[dq]|trim_wr|preload_en\w*|status_(d|q|clr)|irq_[dq]"
-    r"|update_slot|spare_(set|rise|d|q|clr\w*|event\w*)|release_\w+|meta_q|sync_q|wr_en_i|at_\w+"
-    r"|\w*waitrequest\w*|in_finish_window|past_timeout|timeout_[dq]|dly_enabled|finish_seen|error_event\w*"
-    r"|any_(one|zero)_[dq]|all_zero_[dq]|result_usable|mag_at_limit)\b")
-DECL = re.compile(r"^(logic|localparam|parameter|typedef|input|output|genvar|import|int\b|"
-                  r"\w+_[te]\s+\w+\s*[;,])")
-KEYWORDS_ONLY = re.compile(r"^(end|begin|else|endcase|endmodule|endfunction|end else begin|"
-                           r"else begin|always_comb begin|default: begin|default: ;|"
-                           r"[A-Z_0-9]+: begin|[\)\};,\s]*)$")
-for path in sys.argv[1:]:
-    lines = open(path).read().split("\n")
-    in_header = in_inst = in_synth_off = in_typedef = in_sink = in_decl = False
-    depth = 0      # open parentheses of a multi-line macro call
-    stmt_subject = None
-    for num, raw in enumerate(lines, 1):
-        code = raw.split("//")[0].strip()
-        if not code:
-            continue
-        if code.startswith("`ifndef SYNTHESIS"):
-            in_synth_off = True; continue
-        if in_synth_off:
-            if code.startswith("`endif"):
-                in_synth_off = False
-            continue
-        if code.startswith("`"):
-            depth = code.count("(") - code.count(")")
-            continue
-        if depth > 0:
-            depth += code.count("(") - code.count(")")
-            continue
-        if re.match(r"^module\b", code):
-            in_header = True; continue
-        if in_header:
-            if code.startswith(");"):
-                in_header = False
-            continue
-        if re.match(r"^(oxbow_\w+)\b", code):
-            in_inst = True
-        if in_inst:
-            if code.startswith(");"):
-                in_inst = False
-            continue
-        if code.startswith("typedef"):
-            in_typedef = "}" not in code; continue
-        if in_typedef:
-            if code.startswith("}"):
-                in_typedef = False
-            continue
-        if re.match(r"^assign\s+unused_\w+", code):
-            in_sink = not code.endswith(";"); continue
-        if in_sink:
-            if code.endswith(";"):
-                in_sink = False
-            continue
-        if re.search(r"begin\s*:\s*g_", code) or "$error" in code:
-            continue
-        if code.startswith("always_ff") or re.match(r"^if \(!rst_ni\) begin$", code):
-            continue
-        if in_decl:
-            in_decl = not code.endswith(";")
-            continue
-        if code.startswith("function"):
-            continue
-        if DECL.match(code):
-            in_decl = not code.endswith(";")
-            continue
-        if KEYWORDS_ONLY.match(code) or code.endswith("'{"):
-            continue
-        if stmt_subject is None:
-            body = re.sub(r"^(unique\s+)?(end\s+else\s+)?", "", code)
-            body = re.sub(r"^[A-Z_0-9]+:\s*", "", body)  # case item label
-            if re.match(r"^(if|else if|case|for|return)\b", body):
-                subject = body
-            else:
-                lhs = re.match(r"^(assign\s+)?([\w\.\[\]:\-\+\*\s']+?)\s*(<=|=)(?!=)(.*)$", body)
-                subject = lhs.group(2) if lhs else body
-                # an output port that only forwards a register takes its class
-                if lhs and re.search(r"_n?o$", subject):
-                    subject += " " + lhs.group(4)
-            if path.endswith("oxbow_csr.sv"):
-                subject = subject.replace("active_", "cfg_bank_")  # the csr's active bank is data
-        else:
-            subject = stmt_subject
-        cls = "control" if CONTROL.search(subject) else "datapath"
-        ends = code.endswith(";") or code.endswith("begin") or code.endswith("end")
-        stmt_subject = None if ends else subject
-        print(f"{path}\t{num}\t{cls}\t{code}")
+CONTROL = re.compile(r"\b(state_[dq]|sync_(prev_q|rise|level|missing_[dq]|early_o|missing_o)|sample_t_[dq]"
+    r"|real_frame_[dq]|no_ref_[dq]|free_pend_[dq]|busy_[dq]|free_run_[dq]|stopped_[dq]|sample_busy|deadline"
+    r"|accept_sync|start_\w+|slot0_start|tb_[dq]|tb_i\.\w+|frame_o|frame_i\.(busy|stopped|free_run)|slot_sel"
+    r"|sw_[dq]|dm_en_[dq]|strobe_q|active_[dq]|pending_[dq]|trial_(bit|set)_[dq]|ones_[dq]|found_\w+"
+    r"|any_(one|zero)_[dq]|all_zero_[dq]|classify_q|in_search|in_window|decision|apply|keep|search_end"
+    r"|finish_seen|dly_enabled|at_\w+|in_finish_window|past_timeout|result_usable|update_slot|mag_at_limit"
+    r"|trim_upd_en|spare_(set|rise|[dq])|push(_ofs|_dly|_error)?|count_[dq]|[wr][rd]_ptr_[dq]|head_valid_[dq]"
+    r"|head_kept|waiting|storage_busy|reload|full|drop|stored|pop|drop_pending_[dq]|enable_[dq]|hold_[dq]"
+    r"|status_(d|q|clr)|events|irq_[dq]|rvalid_[dq]|transfer|trim_(wr|hit|lanes)|preload_en_[io]"
+    r"|drop_cnt_clr_[io]|spare_clr_[io]|avs_(read|write)_i|\w*waitrequest\w*)\b")
+DECL = re.compile(r"^(logic|localparam|parameter|input|output|import|int|genvar|\w+_[te]\s+\w+)\b"
+                  r"|^assign unused_")
+SKIP = re.compile(r"^(function|always_ff|always_comb|for \(genvar|endmodule|endfunction)\b|^(end|begin"
+                  r"|else|endcase|end else begin|else begin|default: begin|default: ;|[A-Z_0-9]+: begin"
+                  r"|if \(!rst_ni\) begin)$|^[)};,]+$|'\{$")
+lines = [re.sub(r"//.*", "", l).strip() for l in open(sys.argv[2]).read().split("\n")]
+until, depth, stmt = None, 0, None
+for n, c in enumerate(lines, 1):
+    if not c:
+        continue
+    if until:  # inside a skipped block
+        until = None if re.search(until, c) else until
+        continue
+    if depth > 0 or c.startswith("`"):  # a macro call, up to its closing parenthesis
+        depth = max(depth, 0) + c.count("(") - c.count(")")
+        continue
+    if re.match(r"^(module|oxbow_\w+)\b", c):
+        until = r"^\);"
+    elif re.match(r"^typedef\b.*\{$", c):
+        until = r"^\}"
+    elif DECL.match(c):
+        until = None if c.endswith(";") else r";$"
+    if until or DECL.match(c) or SKIP.search(c) or lines.count(c) > 1:
+        stmt = None if c.endswith(";") else stmt
+        continue
+    # The subject: a condition tests its names; an assignment is classed by its
+    # target (a struct or array by its name, an output port by its source too),
+    # a continuation line by the statement it continues
+    body = re.sub(r"^[A-Z_0-9]+: ", "", c)  # case item label
+    if re.match(r"^(unique )?(end else )?(if|else if|case|for)\b", body):
+        subject = body
+    elif stmt:
+        subject = stmt
+    else:
+        target = re.sub(r"^assign\s+", "", re.split(r"<=|=", body)[0]).strip()
+        subject = re.split(r"[.\[]", target)[0]
+        subject = body if subject.endswith("_o") else subject
+    stmt = None if re.search(r"(;|begin|end)$", c) else subject
+    if sys.argv[1].endswith("csr.sv"):
+        subject = subject.replace("active_", "bank_")  # the csr's active bank holds configuration
+    print(f"{sys.argv[1]}\t{n}\t{'control' if CONTROL.search(subject) else 'datapath'}\t{c}")
 PY
 }
 
-cand=$(mktemp)
-trap 'rm -f "$cand"' EXIT
-files=$(ls rtl/oxbow_*.sv | grep -v 'rtl/oxbow_monitor/oxbow_monitor_pkg.sv')
-list_candidates $files >"$cand"
-# --list prints every candidate with its class, to review the classing
-if [ "${1:-}" = "--list" ]; then cat "$cand"; exit 0; fi
-
-echo "# candidates: $(grep -c $'\tcontrol\t' "$cand") control, $(grep -c $'\tdatapath\t' "$cand") datapath"
-for cls in control datapath; do
-  grep $'\t'"$cls"$'\t' "$cand" | shuf -n 15 --random-source=<(yes oxbow)
-done | awk -F'\t' 'BEGIN { OFS = "\t" } { printf "M%02d\t%s\t%s\t%s\t%s\n", NR, $1, $2, $3, $4 }'
+rnd() { openssl enc -aes-256-ctr -pass "pass:$SEED-$1" -nosalt -md sha256 </dev/zero 2>/dev/null; }
+for unit in $UNITS; do candidates "$unit"; done >"$tmp/all"
+[ "$LIST" = 1 ] && { cat "$tmp/all"; exit 0; }
+echo "# commit $COMMIT, seed $SEED: $(grep -c $'\tcontrol\t' "$tmp/all") control and" \
+  "$(grep -c $'\tdatapath\t' "$tmp/all") datapath candidates"
+# Stage 1: three lines per unit in the unit's shuffled order, a class skipped once it has 15
+for unit in $UNITS; do grep -F "oxbow_$unit.sv"$'\t' "$tmp/all" | shuf --random-source=<(rnd "$unit"); done |
+  awk -F'\t' 'taken[$1] < 3 && cls[$3] < 15 { taken[$1]++; cls[$3]++; print }' >"$tmp/drawn"
+# Stage 2: the rest of the pool in shuffled order until each class has 15
+grep -v -x -F -f "$tmp/drawn" "$tmp/all" | shuf --random-source=<(rnd rest) |
+  awk -F'\t' -v c="$(grep -c $'\tcontrol\t' "$tmp/drawn")" -v d="$(grep -c $'\tdatapath\t' "$tmp/drawn")" '
+    BEGIN { have["control"] = c; have["datapath"] = d } have[$3] < 15 { have[$3]++; print }' >>"$tmp/drawn"
+cat "$tmp/drawn"

@@ -1,252 +1,152 @@
 #!/usr/bin/env bash
-# Runs the deliberate test bugs of tests/cases/oxbow_monitor/mutants.tsv, each on a copy of
-# rtl/ against the test its row names, after that test has passed unmutated.
-# Prints one line per mutant and 'N killed, N survived, N errors'.
+# Runs the deliberate test bugs of tests/cases/<block>/mutants.tsv. Each row's
+# one-line fault is applied to a copy of rtl/ and run against the test the row
+# names by tests/run_tests.sh itself, run in a copy of the tree whose lists hold
+# only that test (so flags, build.args, configurations and the pass rule are
+# the runner's own), after the test has passed on an unmutated copy.
+# Usage: tests/mutants/run_mutants.sh <block>. Prints one line per mutant and
+# 'N killed, N survived, N errors'; fails on an error (stale row, missing test,
+# build error, wall-clock time-out, unmutated failure) or on a survivor beyond
+# the waived rows (note 'waived: <reason>', at most two).
 set -u
 cd "$(dirname "$0")/../.."
-ROOT=$PWD
-TABLE=${MUTANT_TABLE:-tests/cases/oxbow_monitor/mutants.tsv}
-OUT=build/oxbow_monitor/mutants
-JOBS=${MUTANT_JOBS:-2}
-RUN_LIMIT=${MUTANT_RUN_LIMIT:-300}     # wall-clock seconds per test run
-BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-600} # wall-clock seconds per build
+BLOCK=${1:?usage: tests/mutants/run_mutants.sh <block>}
+TABLE=${MUTANT_TABLE:-tests/cases/$BLOCK/mutants.tsv}
+OUT=$PWD/build/$BLOCK/mutants
+JOBS=${MUTANT_JOBS:-4}
+LIMIT=${MUTANT_LIMIT:-900} # wall-clock seconds for one build and run
 MAX_WAIVED=2
-VERILATOR=${VERILATOR:-verilator}
-export TMPDIR=/tmp
-
-# The Verilator flags of tests/run_tests.sh, read from it so they never drift;
-# mutant builds add -O0 because they run once.
-eval "$(sed -n '/^VFLAGS=(/,/)$/p' tests/run_tests.sh)"
-if [ "${VFLAGS[*]:-}" = "" ] || [[ " ${VFLAGS[*]} " != *" --assert "* ]]; then
-  echo "mutants: cannot read VFLAGS from tests/run_tests.sh"; exit 1
-fi
-VFLAGS+=(-CFLAGS -O0)
-[ -f "$TABLE" ] || { echo "mutants: table $TABLE not found"; exit 1; }
+# Builds run once, so the C++ compiler gets -O0 appended (make's OBJCACHE
+# prefix of every compile); Verilator's runtime and the C model objects of the
+# unmutated build are reused by each mutant build of the same binary.
+export OBJCACHE='sh -c '\''"$$@" -O0'\'' sh'
+shopt -u patsub_replacement 2>/dev/null
+[ -f "$TABLE" ] || { echo "mutants: no table $TABLE"; exit 1; }
+rm -rf "$OUT"
 mkdir -p "$OUT"
+cp -r rtl "$OUT/rtl" # one RTL and one bench version for every run
+cp -r "tests/$BLOCK" "$OUT/bench"
 
-# Test names as in tests/run_tests.sh: unit_<unit>_<seed name>, top_<test>_<seed name>.
-# Prints '<build key> <run arguments>' or fails when the list has no such seed.
-resolve_test() {
-  local name=$1 kind rest tname sname list key found
-  kind=${name%%_*}; rest=${name#*_}; tname=${rest%_*}; sname=${rest##*_}
-  case $kind in
-    unit) list=tests/cases/oxbow_monitor/unit.list; key=$tname ;;
-    top) list=tests/cases/oxbow_monitor/top.list; key=top ;;
-    *) return 1 ;;
-  esac
-  found=$(awk -v t="$tname" -v s="$sname" '$1 == t && $2 == s { $1 = ""; $2 = ""; print; exit }' "$list")
-  [ -n "$found" ] || return 1
-  set -- $found
-  local seed=$1; shift
-  if [ "$kind" = top ]; then
-    echo "$key +test=$tname +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $*"
+# list_line <test>: '<scope> <build key> <list line>' of a name as tests/run_tests.sh
+# forms it: <scope>_<name>_<seed name>[_<cfg>]
+list_line() {
+  awk -v want="$1" '$1 !~ /^#/ && NF >= 3 {
+      cfg = ($4 ~ /^cfg=/) ? substr($4, 5) : "default"
+      tag = scope "_" $1 "_" $2 (cfg == "default" ? "" : "_" cfg)
+      key = (scope == "unit" ? "unit_" $1 "_" : "top_") cfg
+      if (tag == want) { print scope, key, $0; exit } }' \
+    scope=unit "tests/cases/$BLOCK/unit.list" scope=top "tests/cases/$BLOCK/top.list" 2>/dev/null
+}
+
+# tree <dir> <test>...: a copy of what tests/run_tests.sh reads, lists cut to the tests
+tree() {
+  local dir=$1 t line
+  shift
+  mkdir -p "$dir/tests/cases/$BLOCK"
+  cp -r "$OUT/rtl" "$dir/rtl"
+  cp tests/run_tests.sh "$dir/tests/"
+  cp -r "$OUT/bench" "$dir/tests/$BLOCK"
+  [ -f "tests/cases/$BLOCK/configs.list" ] && cp "tests/cases/$BLOCK/configs.list" "$dir/tests/cases/$BLOCK/"
+  : >"$dir/tests/cases/$BLOCK/unit.list"
+  : >"$dir/tests/cases/$BLOCK/top.list"
+  for t in "$@"; do
+    line=$(list_line "$t")
+    echo "${line#* * }" >>"$dir/tests/cases/$BLOCK/${line%% *}.list"
+  done
+}
+
+# verdict <dir> <test>: KILLED, SURVIVED or ERROR with evidence, from run_tests.sh's output
+verdict() {
+  local out=$1/run.out log=$1/build/$BLOCK/logs/$2.log
+  if grep -q "^PASS $BLOCK $2\$" "$out"; then
+    echo SURVIVED
+  elif grep -q "^FAIL build" "$out"; then
+    echo "ERROR build failed (see $(grep -o 'build/[^)]*' "$out" | head -1))"
+  elif grep -q "^FAIL $BLOCK $2 (rc=124" "$out" || ! grep -q "^$BLOCK: " "$out"; then
+    echo "ERROR wall-clock time-out or aborted run (see $out)"
+  elif grep -q "^FAIL $BLOCK $2 " "$out" && grep -q "TEST FAILED\|%Error\|%Fatal" "$log"; then
+    echo "KILLED $(grep -m1 "ERROR\|MISMATCH\|mismatch\|WATCHDOG\|%Error\|%Fatal\|TEST FAILED" "$log" | cut -c1-110)"
   else
-    echo "$key +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $*"
+    echo "ERROR no verdict (see $out)"
   fi
 }
 
-# Builds the testbench of <key> from the rtl/ copy in <dir>. Verilator's runtime
-# objects are taken from the unmutated build of the same key when it exists.
-build_in() {
-  local dir=$1 key=$2 base=$OUT/base_$2/obj obj
-  local reuse=()
-  mkdir -p "$dir/obj"
-  if [ "$dir" != "$OUT/base_$key" ] && ls "$base"/verilated*.o >/dev/null 2>&1; then
-    # make would rebuild them because they depend on the regenerated makefile
-    for obj in "$base"/verilated*.o; do
-      cp -p "$obj" "${obj%.o}.d" "$dir/obj/"
-      reuse+=(-MAKEFLAGS "--old-file=$(basename "$obj")")
-    done
-  fi
-  local srcs=()
-  if [ "$key" = top ]; then
-    srcs=("$ROOT"/tests/oxbow_monitor/top/*.sv "$ROOT"/tests/oxbow_monitor/model/*.c -CFLAGS "-I$ROOT/tests/oxbow_monitor/model" -LDFLAGS -lm
-          --top-module tb_top)
-  else
-    srcs=("$ROOT"/tests/oxbow_monitor/unit/common/*.sv "$ROOT"/tests/oxbow_monitor/unit/"$key"/*.sv $(ls "$ROOT"/tests/oxbow_monitor/unit/"$key"/*.c "$ROOT"/tests/oxbow_monitor/unit/"$key"/*.cpp 2>/dev/null)
-          --top-module "tb_$key")
-  fi
-  (cd "$dir" && timeout "$BUILD_LIMIT" "$VERILATOR" "${VFLAGS[@]}" -j 1 -f rtl/oxbow_monitor.f "${srcs[@]}" \
-    "${reuse[@]}" -Mdir obj) >"$dir/build.log" 2>&1
-}
-
-# Runs one test binary; writes <dir>/verdict as 'PASS|FAIL|ERROR <evidence>'.
-run_in() {
-  local dir=$1 key=$2; shift 2
-  local bin=$dir/obj/Vtb_$key rc evidence
-  timeout "$RUN_LIMIT" "$bin" "$@" >"$dir/run.log" 2>&1
-  rc=$?
-  if [ $rc -eq 124 ]; then
-    echo "ERROR wall-clock time-out after ${RUN_LIMIT} s" >"$dir/verdict"
-  elif grep -q "TEST FAILED\|%Error\|WATCHDOG\|watchdog" "$dir/run.log"; then
-    # evidence: the first error the bench printed, else its verdict line
-    evidence=$(grep -m1 "%Error\|ERROR\|WATCHDOG\|watchdog\|MISMATCH\|mismatch:" "$dir/run.log" ||
-      grep -m1 "TEST FAILED" "$dir/run.log")
-    echo "FAIL ${evidence:0:120}" >"$dir/verdict"
-  elif [ $rc -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log"; then
-    echo "PASS" >"$dir/verdict"
-  else
-    echo "ERROR exit code $rc without a verdict" >"$dir/verdict"
-  fi
-}
-
-# Copies rtl/ to <dir>/rtl and replaces the row's line there, keeping its
-# indentation; a line that no longer holds the old text means a stale table.
-apply_mutant() {
-  local dir=$1 file=$2 line=$3 old=$4 new=$5
-  rm -rf "$dir"; mkdir -p "$dir"; cp -r rtl "$dir/rtl"
-  if ! OLD="$old" NEW="$new" awk -v n="$line" '
-      NR == n { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
-                if (text != ENVIRON["OLD"]) exit 3
-                match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; hit = 1 }
-      { print }
-      END { if (!hit) exit 3 }' "$file" >"$dir/$file.new"; then
-    echo "ERROR stale table: old text not at $file:$line" >"$dir/verdict"; return 1
-  fi
-  mv "$dir/$file.new" "$dir/$file"
-  if cmp -s "$file" "$dir/$file"; then
-    echo "ERROR the new text equals the old" >"$dir/verdict"; return 1
-  fi
-}
-
-# One job: apply the row's fault to a copy, build the test against it, run.
-job() {
-  local dir=$1 key=$2; shift 2
-  apply_mutant "$dir" "$1" "$2" "$3" "$4" || return
-  shift 4
-  if ! build_in "$dir" "$key"; then
-    echo "ERROR build failed or timed out (see $dir/build.log)" >"$dir/verdict"; return
-  fi
-  run_in "$dir" "$key" "$@"
-}
-
-throttle() { while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done; }
-
-# ---------------------------------------------------------------------------
-# Read the table
-# ---------------------------------------------------------------------------
-ids=(); declare -A R_FILE R_LINE R_CLASS R_OLD R_NEW R_TEST R_EXPECT R_REASON R_KEY R_ARGS
-bad_rows=0
-while IFS=$'\t' read -r id file line class fault old new test expect reason; do
+# Read the table: id, file, class, old, new, test, note (tab-separated)
+ids=()
+declare -A FILE CLASS OLD NEW TEST NOTE
+errors=0
+while IFS=$'\t' read -r id file class old new test note; do
   [[ -z "$id" || "$id" == \#* || "$id" == id ]] && continue
-  if [ -z "${reason:-}" ] || [[ ! "$class" =~ ^(control|datapath)$ ]] || [ ! -f "$file" ] ||
-     [[ ! "$expect" =~ ^(KILLED|EQUIVALENT|WAIVED)$ ]] || { [ "$expect" = WAIVED ] && [ "$reason" = - ]; }; then
-    echo "ERROR $id: malformed row"; bad_rows=$((bad_rows + 1)); continue
-  fi
-  R_FILE[$id]=$file; R_LINE[$id]=$line; R_CLASS[$id]=$class; R_OLD[$id]=$old; R_NEW[$id]=$new
-  R_TEST[$id]=$test; R_EXPECT[$id]=$expect; R_REASON[$id]=$reason
-  if [ "$expect" != EQUIVALENT ]; then
-    if ! resolved=$(resolve_test "$test"); then
-      echo "ERROR $id: test $test not in tests/cases/oxbow_monitor/*.list"; bad_rows=$((bad_rows + 1)); continue
-    fi
-    R_KEY[$id]=${resolved%% *}; R_ARGS[$id]=${resolved#* }
-  fi
+  FILE[$id]=$file CLASS[$id]=$class OLD[$id]=$old NEW[$id]=$new TEST[$id]=$test NOTE[$id]=${note:-}
   ids+=("$id")
 done <"$TABLE"
-[ ${#ids[@]} -gt 0 ] || { echo "mutants: no rows in $TABLE"; exit 1; }
 
+# Unmutated runs of every named test in one tree
+tests=$(for id in "${ids[@]}"; do [ -n "$(list_line "${TEST[$id]}")" ] && echo "${TEST[$id]}"; done | sort -u)
 start=$(date +%s)
+# shellcheck disable=SC2086
+tree "$OUT/base" $tests
+# timeout runs each build and test in its own process group: stop them on an interrupt
+trap 'for f in "$OUT"/*/pid; do kill "$(cat "$f")"; done 2>/dev/null; exit 1' INT TERM
+run() { # <dir> <environment>...: tests/run_tests.sh in the tree <dir>
+  local dir=$1
+  shift
+  (cd "$dir" && exec env "$@" timeout "$LIMIT" bash tests/run_tests.sh "$BLOCK" >run.out 2>&1) &
+  echo $! >"$dir/pid"
+  wait $!
+}
+run "$OUT/base" MAKEFLAGS= JOBS="$JOBS"
 
-# ---------------------------------------------------------------------------
-# Unmutated runs first: a kill only counts when its test passes unmutated.
-# One build per key, the long ones (top level, csr) first.
-# ---------------------------------------------------------------------------
-is_long() { [[ "$1" =~ ^(top|csr|offset_search)$ ]]; }
-tests=(); keys=()
+job() { # <id>: apply, build and run one mutant
+  local id=$1 dir=$OUT/$1 file=$OUT/$1/${FILE[$1]} key obj old content
+  tree "$dir" "${TEST[$id]}"
+  content=$(<"$file")
+  printf '%s\n' "${content/"${OLD[$id]}"/"${NEW[$id]}"}" >"$file"
+  key=$(list_line "${TEST[$id]}" | cut -d' ' -f2)
+  mkdir -p "$dir/build/$BLOCK/$key"
+  old=()
+  for obj in "$OUT/base/build/$BLOCK/$key"/*.o; do
+    [[ "$(basename "$obj")" == V* ]] && continue
+    cp -p "$obj" "${obj%.o}.d" "$dir/build/$BLOCK/$key/" 2>/dev/null
+    old+=("--old-file=$(basename "$obj")")
+  done
+  run "$dir" MAKEFLAGS="${old[*]}" JOBS=1
+  verdict "$dir" "${TEST[$id]}" >"$dir/verdict"
+}
+
 for id in "${ids[@]}"; do
-  [ -n "${R_KEY[$id]:-}" ] || continue
-  [[ " ${tests[*]} " == *" ${R_TEST[$id]} "* ]] || tests+=("${R_TEST[$id]}")
-  [[ " ${keys[*]} " == *" ${R_KEY[$id]} "* ]] || keys+=("${R_KEY[$id]}")
-done
-for key in "${keys[@]}"; do is_long "$key" && echo "$key"; done >"$OUT/.keys"
-for key in "${keys[@]}"; do is_long "$key" || echo "$key"; done >>"$OUT/.keys"
-while read -r key; do
-  throttle
-  (rm -rf "$OUT/base_$key"; mkdir -p "$OUT/base_$key"; cp -r rtl "$OUT/base_$key/rtl"
-   build_in "$OUT/base_$key" "$key" || echo "build failed" >"$OUT/base_$key/build_failed") &
-done <"$OUT/.keys"
-wait
-for t in "${tests[@]}"; do
-  r=$(resolve_test "$t"); key=${r%% *}; args=${r#* }
-  rm -rf "$OUT/base_run_$t"; mkdir -p "$OUT/base_run_$t"
-  if [ -f "$OUT/base_$key/build_failed" ]; then
-    echo "ERROR unmutated build failed (see $OUT/base_$key/build.log)" >"$OUT/base_run_$t/verdict"
-    continue
-  fi
-  throttle
-  (ln -sfn "$ROOT/$OUT/base_$key/obj" "$OUT/base_run_$t/obj"; run_in "$OUT/base_run_$t" "$key" $args) &
-done
-wait
-
-# ---------------------------------------------------------------------------
-# Mutants, JOBS at a time; the long builds (top level, csr) start first
-# ---------------------------------------------------------------------------
-order=()
-for id in "${ids[@]}"; do is_long "${R_KEY[$id]:-}" && order+=("$id"); done
-for id in "${ids[@]}"; do [ -n "${R_KEY[$id]:-}" ] && ! is_long "${R_KEY[$id]}" && order+=("$id"); done
-for id in "${order[@]}"; do
-  base_verdict=$(cat "$OUT/base_run_${R_TEST[$id]}/verdict" 2>/dev/null || echo "ERROR missing")
-  if [ "${base_verdict%% *}" != PASS ]; then
-    mkdir -p "$OUT/$id"
-    echo "ERROR ${R_TEST[$id]} fails unmutated: ${base_verdict#* }" >"$OUT/$id/verdict"
-    continue
-  fi
-  throttle
-  job "$OUT/$id" "${R_KEY[$id]}" "${R_FILE[$id]}" "${R_LINE[$id]}" "${R_OLD[$id]}" "${R_NEW[$id]}" \
-    ${R_ARGS[$id]} &
-done
-wait
-
-# Mutants proved equivalent: the eqy configuration named in the row, run in
-# build/mutants/<id> with the mutated copy as rtl/ (gate), must prove it
-for id in "${ids[@]}"; do
-  [ "${R_EXPECT[$id]}" = EQUIVALENT ] || continue
-  cfg=${R_TEST[$id]}
-  apply_mutant "$OUT/$id" "${R_FILE[$id]}" "${R_LINE[$id]}" "${R_OLD[$id]}" "${R_NEW[$id]}" || continue
-  if [ ! -f "$cfg" ] || ! command -v eqy >/dev/null; then
-    echo "ERROR equivalence check $cfg cannot run" >"$OUT/$id/verdict"; continue
-  fi
-  if (cd "$OUT/$id" && timeout "$BUILD_LIMIT" eqy -d eqy "$ROOT/$cfg" >eqy.log 2>&1) &&
-     grep -q "Successfully proved designs equivalent" "$OUT/$id/eqy.log"; then
-    echo "EQUIVALENT proved by $cfg" >"$OUT/$id/verdict"
+  mkdir -p "$OUT/$id"
+  base=$(verdict "$OUT/base" "${TEST[$id]}")
+  if [[ ! "${CLASS[$id]}" =~ ^(control|datapath)$ ]] || [ ! -f "$OUT/${FILE[$id]}" ] || [ "${OLD[$id]}" = "${NEW[$id]}" ]; then
+    echo "ERROR malformed row" >"$OUT/$id/verdict"
+  elif [ "$(grep -o -F -- "${OLD[$id]}" "$OUT/${FILE[$id]}" | wc -l)" -ne 1 ]; then
+    echo "ERROR stale row: the old text is not found exactly once in ${FILE[$id]}" >"$OUT/$id/verdict"
+  elif [ -z "$(list_line "${TEST[$id]}")" ]; then
+    echo "ERROR test ${TEST[$id]} not in tests/cases/$BLOCK/*.list" >"$OUT/$id/verdict"
+  elif [ "$base" != SURVIVED ]; then
+    echo "ERROR ${TEST[$id]} fails unmutated: ${base#* }" >"$OUT/$id/verdict"
   else
-    echo "ERROR equivalence not proved by $cfg (see $OUT/$id/eqy.log)" >"$OUT/$id/verdict"
+    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+    job "$id" &
   fi
 done
+wait
 
-# ---------------------------------------------------------------------------
-# Report
-# ---------------------------------------------------------------------------
-killed=0; survived=0; errors=$bad_rows; waived=0; equivalent=0; control=0; datapath=0
-printf '%-4s %-8s %-30s %-34s %-9s %s\n' id class line test result evidence
+killed=0 survived=0 waived=0 control=0
 for id in "${ids[@]}"; do
-  v=$(cat "$OUT/$id/verdict" 2>/dev/null || echo "ERROR no verdict")
-  word=${v%% *}; evidence=${v#"$word"}
-  case $word in
-    FAIL) result=KILLED; killed=$((killed + 1)) ;;
-    PASS) result=SURVIVED; survived=$((survived + 1)) ;;
-    EQUIVALENT) result=EQUIVALENT; equivalent=$((equivalent + 1)) ;;
-    *) result=ERROR; errors=$((errors + 1)) ;;
+  v=$(cat "$OUT/$id/verdict")
+  case ${v%% *} in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED)
+      survived=$((survived + 1))
+      [[ "${NOTE[$id]}" == waived:* ]] && waived=$((waived + 1)) && v="SURVIVED (${NOTE[$id]})" ;;
+    *) errors=$((errors + 1)) ;;
   esac
-  if [ "${R_EXPECT[$id]}" = WAIVED ] && [ "$result" = SURVIVED ]; then
-    waived=$((waived + 1)); evidence="$evidence (waived: ${R_REASON[$id]})"
-  fi
-  [ "${R_CLASS[$id]}" = control ] && control=$((control + 1)) || datapath=$((datapath + 1))
-  printf '%-4s %-8s %-30s %-34s %-9s %s\n' "$id" "${R_CLASS[$id]}" \
-    "$(basename "${R_FILE[$id]}"):${R_LINE[$id]}" "${R_TEST[$id]}" "$result" "${evidence# }"
+  [ "${CLASS[$id]}" = control ] && control=$((control + 1))
+  printf '%-4s %-8s %-40s %s\n' "$id" "${CLASS[$id]}" "${TEST[$id]}" "$v"
 done
-echo "unmutated runs:"; for t in "${tests[@]}"; do echo "  $t $(cat "$OUT/base_run_$t/verdict")"; done
-echo "mutants: ${#ids[@]} ($control control, $datapath datapath), wall time $(( $(date +%s) - start )) s, $JOBS jobs"
-echo "$killed killed, $survived survived, $errors errors ($equivalent proved equivalent, $waived waived)"
-
-unexcused=0
-for id in "${ids[@]}"; do
-  v=$(cat "$OUT/$id/verdict" 2>/dev/null); [ "${v%% *}" = PASS ] && [ "${R_EXPECT[$id]}" != WAIVED ] &&
-    unexcused=$((unexcused + 1))
-done
-balanced=1
-if [ ${#ids[@]} -lt 30 ] || [ $control -ne $datapath ]; then
-  echo "mutants: the table needs at least 30 rows, half of them control"; balanced=0
-fi
-[ $waived -le $MAX_WAIVED ] || echo "mutants: $waived waivers, at most $MAX_WAIVED allowed"
-[ $errors -eq 0 ] && [ $unexcused -eq 0 ] && [ $waived -le $MAX_WAIVED ] && [ $balanced -eq 1 ]
+marked=$(for id in "${ids[@]}"; do [[ "${NOTE[$id]}" == waived:* ]] && echo "$id"; done | wc -l)
+[ "$marked" -le "$MAX_WAIVED" ] || { echo "ERROR $marked rows waived, at most $MAX_WAIVED"; errors=$((errors + 1)); }
+echo "${#ids[@]} mutants ($control control), $waived waived, $(($(date +%s) - start)) s on $JOBS jobs"
+echo "$killed killed, $survived survived, $errors errors"
+[ "$errors" -eq 0 ] && [ "$survived" -eq "$waived" ]

@@ -3,20 +3,30 @@
 // at the reset assertion and stay known after release, through one sync frame
 // start, two slots and a second reset in the middle of a search.
 `timescale 1ns / 10ps
-module tb_gl_reset;
+module tb_gl_reset #(
+    // The configuration the netlist was synthesized for (specification
+    // section 2; the defaults are the specification's)
+    parameter int NUM_CH      = 16,
+    parameter int DAC_BITS    = 10,
+    parameter int SETTLE_CYC  = 16,
+    parameter int SM_SETTINGS = 4,
+    parameter int TDC_TAPS    = 8,
+    parameter int SYNC_OFS    = 256
+);
 
-  // Default parameters and figures of the specification (ports, slot schedule,
-  // record layout, register map). Icarus cannot read oxbow_monitor_pkg, so the few
-  // figures this bench needs are restated here.
-  localparam int NUM_CH = 16;
-  localparam int DAC_BITS = 10;
-  localparam int TDC_TAPS = 8;
+  // Icarus cannot read oxbow_monitor_pkg: the fixed constants are typed in
+  // from the specification (sections 2, 8 and 9.3) and the derived ones are
+  // computed here with the specification's formulas
+  localparam int CONNECT_CYC = 32;
+  localparam int REPORT_CYC = 32;
+  localparam int PUSH_DLY_AFTER = 5;  // C_PUSH_DLY = C_DISCONNECT + 5
+  localparam int STEPS = SM_SETTINGS * 2 * DAC_BITS;
+  localparam int C_DISCONNECT = CONNECT_CYC + STEPS * SETTLE_CYC;
+  localparam int SLOT_CYC = C_DISCONNECT + REPORT_CYC;
+  localparam int C_PUSH_DLY = C_DISCONNECT + PUSH_DLY_AFTER;
   localparam int TRIM_W = DAC_BITS + 1;
   localparam int CSR_AW = 6;
   localparam int REC_W = 64;
-  localparam int SYNC_OFS = 256;
-  localparam int SLOT_CYC = 1344;
-  localparam int C_PUSH_DLY = 1317;
   localparam logic [CSR_AW-1:0] A_ID = 6'h00;
   localparam logic [31:0] ID_VALUE = 32'h4F58_0100;
   localparam int KIND_OFFSET = 0;
@@ -31,7 +41,7 @@ module tb_gl_reset;
   localparam int RELEASE_IDLE_EDGES = 10;
   localparam int SYNC_HIGH_EDGES = 2;  // the specification's minimum sync pulse
   localparam int RECORD_MARGIN_EDGES = 16;  // from the delay push to its beat on the bus
-  localparam int MID_SEARCH_C = 500;  // slot cycle of the second reset
+  localparam int MID_SEARCH_C = (CONNECT_CYC + C_DISCONNECT) / 2;  // slot cycle of the second reset
   localparam int SECOND_RESET_EDGES = 3;
   localparam int TAIL_EDGES = 200;
   localparam int ERROR_PRINT_MAX = 20;
@@ -198,6 +208,8 @@ module tb_gl_reset;
   endtask
 
   initial begin
+    // Slot 1's switches are checked: the bench needs two channels
+    if (NUM_CH < 2) $fatal(1, "tb_gl_reset needs NUM_CH >= 2");
     // Time 0: every input and every flop of the netlist is X.
     {rst_ni, sync_i, avs_address_i, avs_read_i, avs_write_i, avs_writedata_i} = 'x;
     {avs_byteenable_i, aso_ready_i, comp_i, dm_finish_i, dm_code_i} = 'x;
