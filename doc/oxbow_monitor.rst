@@ -476,8 +476,9 @@ C plant model implements it:
 * Without noise, a positive offset x = V_eff / LSB gives code
   ``ceil(x) - 1`` (clipped at full code) with S = 0; a negative one gives
   ``floor(-x)`` with S = 1.
-* Floor: FLOOR_CODE resets to 20 (200 µV in setting 0). An offset at or under
-  200 µV positive (code <= 19) reports BELOW_FLOOR.
+* Floor: FLOOR_CODE resets to 200 µV in setting-0 codes (20 at the
+  defaults). An offset at or under 200 µV positive (code <= 19 at the
+  defaults) reports BELOW_FLOOR.
 * The model's fault modes: comparator stuck high, stuck low, and a chopper
   fault in which SM2 = 1 inverts the seen offset; with ``|V_os| = 90 mV`` the
   chopper fault has no solution in any setting and the comparator changes
@@ -732,7 +733,7 @@ field          reset value                             at DAC_BITS 4 / 6 / 10 / 
 ============== ======================================= ==========================
 CH_EN          one bit per channel in each half        (0xFFFF at NUM_CH = 16)
 TRIM_LIMIT     floor(1000 x 2^DAC_BITS / 1024)         15 / 62 / 1000 / 4000
-FLOOR_CODE     min(20, 2^DAC_BITS - 1)                 15 / 20 / 20 / 20
+FLOOR_CODE     max(1, floor(20 x 2^DAC_BITS / 1024))   1 / 1 / 20 / 80
 DM_TIMEOUT     DM_TIMEOUT_MAX = C_DISCONNECT - 2       (1310 at the defaults)
 SM_TABLE       entries m < SM_SETTINGS of 0x3210       (0x3210 at SM_SETTINGS 4)
 ============== ======================================= ==========================
@@ -822,8 +823,8 @@ result_path      FIFO count <= FIFO_DEPTH, pointers agree with the count,
                  not ready; drop only when full; one push per edge
 csr              readdatavalid exactly one cycle after a read; read data zero
                  when not valid; waitrequest low; no read and write together;
-                 HOLD defers every transfer; preloads only when pending; mask
-                 and code bits above the configuration zero in the active bank
+                 the active bank holds while HOLD is set; mask and code bits
+                 above the configuration zero in the active bank
 ================ =============================================================
 
 Checks that need a reference model or a history of past edges are not in the

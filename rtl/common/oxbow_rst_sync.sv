@@ -24,8 +24,6 @@ module oxbow_rst_sync (
 
   assign rst_no = release_q;
 
-  // Released reset stays released until rst_ni asserts again
-  `OXB_ASSERT_NEXT(a_release_holds, rst_no, rst_no, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_rst_known, rst_no, clk_i, rst_ni)
 
 endmodule

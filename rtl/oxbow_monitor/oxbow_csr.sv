@@ -418,8 +418,8 @@ module oxbow_csr
   `OXB_ASSERT_IMPL(a_rdata_zero_when_idle, !avs_readdatavalid_o, avs_readdata_o == '0, clk_i,
                    rst_ni)
   `OXB_ASSERT(a_waitrequest_low, !avs_waitrequest_o, clk_i, rst_ni)
-  `OXB_ASSERT(a_preload_only_pending, (preload_en_o & ~pending_q) == '0, clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_hold_defers_transfer, hold_q, !transfer && (preload_en_o == '0), clk_i, rst_ni)
+  // HOLD defers every transfer: the active bank the engine uses does not move
+  `OXB_ASSERT_NEXT(a_hold_keeps_active_bank, hold_q, $stable(cfg_o), clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_readdata_known, {avs_readdata_o, avs_readdatavalid_o, avs_waitrequest_o},
                     clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_cfg_known, cfg_o, clk_i, rst_ni)

@@ -91,7 +91,9 @@ package oxbow_monitor_pkg;
   endfunction
 
   function automatic int unsigned floor_code_rst(int unsigned dac_bits);
-    return ((1 << dac_bits) - 1 < 20) ? (1 << dac_bits) - 1 : 20;
+    // 200 uV in setting 0: 20 codes at 10 bits, scaled with the LSB like
+    // TRIM_LIMIT, and at least one code
+    return ((20 << dac_bits) >> 10) > 0 ? (20 << dac_bits) >> 10 : 1;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -54,7 +54,9 @@ int oxm_model_configure(int num_ch, int dac_bits, int settle_cyc, int sm_setting
   /* Register reset values (9.3): TRIM_LIMIT keeps its fraction of the full
    * code, FLOOR_CODE is 20 codes or the full code if smaller. */
   cfg->trim_limit_rst = (1000 << dac_bits) / 1024;
-  cfg->floor_code_rst = 20 < cfg->dac_full ? 20 : cfg->dac_full;
+  /* 200 uV in setting-0 codes (20 at 10 bits), at least one code */
+  cfg->floor_code_rst = 20 * (cfg->dac_full + 1) / 1024;
+  if (cfg->floor_code_rst < 1) cfg->floor_code_rst = 1;
 
   /* Plant scaling: the analog full scale of setting 0 stays 10.24 mV whatever
    * the DAC width, so one LSB is 10.24 mV / 2^DAC_BITS (10 uV at the default

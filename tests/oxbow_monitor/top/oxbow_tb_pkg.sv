@@ -85,7 +85,8 @@ package oxbow_tb_pkg;
     cfg.tdc_full = (1 << tdc_taps) - 1;
     // Reset values of 9.3: TRIM_LIMIT keeps its fraction of the full code
     cfg.trim_limit_rst = (1000 << dac_bits) / 1024;
-    cfg.floor_code_rst = (cfg.dac_full < 20) ? cfg.dac_full : 20;
+    cfg.floor_code_rst = (20 * (cfg.dac_full + 1)) / 1024;  // 200 uV in setting-0 codes
+    if (cfg.floor_code_rst < 1) cfg.floor_code_rst = 1;
     cfg.timeout_mask = 32'h1FFF;  // 13 bits hold DM_TIMEOUT_MAX of every configuration
     return cfg;
   endfunction

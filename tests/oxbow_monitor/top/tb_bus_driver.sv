@@ -15,7 +15,9 @@ module tb_bus_driver
   localparam int RESET_SETTLE_EDGES = 4;  // bus idle after release (two-flop sync + margin)
   // Random FRAME_PERIOD writes of the soak: from just under FRAME_BUSY to
   // 25,000 at the defaults (a little above FRAME_BUSY when it is longer)
-  localparam int PERIOD_RAND_LO = int'(FRAME_BUSY) - 1000;
+  // Random periods from 1,000 cycles under the busy window (clamped up to it),
+  // never negative where the busy window is shorter than that
+  localparam int PERIOD_RAND_LO = (int'(FRAME_BUSY) > 1000) ? int'(FRAME_BUSY) - 1000 : 0;
   localparam int PERIOD_RAND_HI = (int'(FRAME_BUSY) + 3240 > 25_000) ? int'(FRAME_BUSY) + 3240 :
       25_000;
 

@@ -62,7 +62,7 @@ package oxbow_unit_tb_pkg;
   endfunction
 
   function automatic int unsigned spec_floor_code_rst(input int unsigned dac_bits);
-    return ((1 << dac_bits) - 1 < 20) ? (1 << dac_bits) - 1 : 20;
+    return ((20 * (1 << dac_bits)) / 1024 > 0) ? (20 * (1 << dac_bits)) / 1024 : 1;
   endfunction
 
   // Comparator pin edge of the last (or only) sample of a step, from its start
