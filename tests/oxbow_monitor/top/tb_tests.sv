@@ -377,7 +377,9 @@ module tb_tests
     u_sink.sink_mode = SINK_NEVER;  // the FIFO fills, the next pushes drop
     wait_frame(1 + fill_frames);
     u_sink.sink_mode = SINK_ALWAYS;
-    wait_cycles(3000);
+    // Drain for 3,000 cycles, or less where that would run past the frame
+    // waited for next
+    wait_cycles((3000 < 2 * FRAME_BUSY) ? 3000 : frame_scaled(3000));
     u_sink.sink_mode = SINK_RANDOM;
     u_sink.sink_pct  = 3;
     wait_frame(5 + shift);
@@ -386,8 +388,14 @@ module tb_tests
     // frames overflow it (8 beats at the defaults)
     u_sink.sink_mode = SINK_THROTTLED;
     u_sink.sink_on   = (6 * int'(NUM_CH) - int'(FIFO_DEPTH)) * 5 / 36;
-    if (u_sink.sink_on < 1) u_sink.sink_on = 1;
-    u_sink.sink_off = frame_scaled(9000);
+    u_sink.sink_off  = frame_scaled(9000);
+    // Fewer pushes than one beat per window: one beat per longer window, the
+    // same shortfall of FIFO_DEPTH / 3 records a frame
+    if (u_sink.sink_on < 1) begin
+      u_sink.sink_on = 1;
+      u_sink.sink_off = (6 * int'(NUM_CH) > int'(FIFO_DEPTH)) ?
+          int'(FRAME_BUSY) * 3 / (6 * int'(NUM_CH) - int'(FIFO_DEPTH)) - 1 : int'(FRAME_BUSY) * 4;
+    end
     wait_frame(8 + shift);
     u_sink.sink_mode = SINK_NEVER;
     wait_frame(9 + shift);
@@ -794,10 +802,10 @@ module tb_tests
     int short_timeout;
     int thermo_part;
     int early_next_finish;
-    int chk_frame[5];
-    int chk_ch[5];
-    int chk_status[5];
-    string chk_what[5];
+    int chk_frame[7];
+    int chk_ch[7];
+    int chk_status[7];
+    string chk_what[7];
     bit ok;
     short_timeout = (200 < int'(DM_TIMEOUT_MAX) / 2) ? 200 : int'(DM_TIMEOUT_MAX) / 2;
     thermo_part = (1 << (TDC_TAPS - 2)) - 1;  // 0x3F at 8 taps: OK, not overrange
@@ -823,36 +831,58 @@ module tb_tests
     u_plant.dly_code_frames = (u_plant.dly_codes.size() + int'(NUM_CH) - 1) / int'(NUM_CH);
     special_frame = u_plant.dly_code_frames + 1;
     // Five specials: the default layout with five channels or more, else one
-    // frame each on channel 0 (the two timeout cases in consecutive frames)
+    // frame each on channel 0 (the two timeout cases in consecutive frames);
+    // the two clamp cases (5, 6) follow the timeout frames, set below
     if (NUM_CH >= 5) begin
       chk_frame = '{
           special_frame,
           special_frame,
           special_frame + 1,
           special_frame + 1,
-          special_frame + 1
+          special_frame + 1,
+          0,
+          0
       };
-      chk_ch = '{0, 1, 2, 3, 4};
+      chk_ch = '{0, 1, 2, 3, 4, 0, 0};
     end else begin
       chk_frame = '{
           special_frame,
           special_frame + 1,
           special_frame + 4,
           special_frame + 2,
-          special_frame + 3
+          special_frame + 3,
+          0,
+          0
       };
-      chk_ch = '{0, 0, 0, 0, 0};
+      chk_ch = '{0, 0, 0, 0, 0, 0, 0};
     end
-    chk_status = '{DLY_INCOMPLETE, DLY_EARLY_FINISH, DLY_OK, DLY_INCOMPLETE, DLY_OVERRANGE};
+    chk_status = '{
+        DLY_INCOMPLETE,
+        DLY_EARLY_FINISH,
+        DLY_OK,
+        DLY_INCOMPLETE,
+        DLY_OVERRANGE,
+        DLY_OK,
+        DLY_INCOMPLETE
+    };
     chk_what = '{
         "never-finishing channel not INCOMPLETE",
         "early-finish channel not EARLY_FINISH",
         "finish just within DM_TIMEOUT not captured",
         "finish just after DM_TIMEOUT not INCOMPLETE",
-        "earliest finish with all taps not OVERRANGE"
+        "earliest finish with all taps not OVERRANGE",
+        "finish at DM_TIMEOUT_MAX under a larger DM_TIMEOUT not captured",
+        "finish after DM_TIMEOUT_MAX under a larger DM_TIMEOUT not INCOMPLETE"
     };
     timeout_first = chk_frame[2] < chk_frame[3] ? chk_frame[2] : chk_frame[3];
     timeout_last = chk_frame[2] > chk_frame[3] ? chk_frame[2] : chk_frame[3];
+    // DM_TIMEOUT written above DM_TIMEOUT_MAX acts from frame timeout_last + 1:
+    // the limit is DM_TIMEOUT_MAX all the same (section 6), checked on channel 0
+    // just at it and one cycle after it
+    chk_frame[5] = timeout_last + 1;
+    chk_frame[6] = timeout_last + 2;
+    chk_ch[5] = 0;
+    chk_ch[6] = 0;
     u_plant.dly_specials.push_back('{chk_frame[0], chk_ch[0], DM_NEVER, 0, 8'h0F & TDC_FULL});
     u_plant.dly_specials.push_back('{chk_frame[1], chk_ch[1], DM_EARLY, 0, 8'h07 & TDC_FULL});
     u_plant.dly_specials.push_back('{chk_frame[1] + 1, chk_ch[1], DM_NORMAL, early_next_finish,
@@ -863,7 +893,11 @@ module tb_tests
     u_plant.dly_specials.push_back('{chk_frame[3], chk_ch[3], DM_NORMAL,
                                    short_timeout - SYNC_LAT + 1, thermo_part});
     u_plant.dly_specials.push_back('{chk_frame[4], chk_ch[4], DM_NORMAL, 1, TDC_FULL});
-    u_seq.cycle_budget = longint'(timeout_last + 3) * FRAME_EST + 30_000;
+    u_plant.dly_specials.push_back('{chk_frame[5], chk_ch[5], DM_NORMAL,
+                                   int'(DM_TIMEOUT_MAX) - SYNC_LAT, thermo_part});
+    u_plant.dly_specials.push_back('{chk_frame[6], chk_ch[6], DM_NORMAL,
+                                   int'(DM_TIMEOUT_MAX) - SYNC_LAT + 1, thermo_part});
+    u_seq.cycle_budget = longint'(timeout_last + 4) * FRAME_EST + 30_000;
     u_plant.plan_mode  = PLAN_DELAY_CODES;
     plan_all(1);
     apply_reset(5);
@@ -873,7 +907,7 @@ module tb_tests
     wait_frame(timeout_last);
     wait_edge(u_trk.trk_ref + 100);
     u_bus.csr_write(A_DM_TIMEOUT, CFG.timeout_mask);  // above the limit: clamped
-    wait_frame(timeout_last + 2);
+    wait_frame(timeout_last + 3);
     wait_edge(u_trk.trk_ref + FRAME_BUSY);
     u_plant.plan_mode = PLAN_NONE;
     u_sink.drain(2000);
@@ -889,7 +923,7 @@ module tb_tests
         code_seen[code] = 1'b1;
         if ({rec.status, rec.taps} != decode_delay_code(code, TDC_TAPS)) ok = 1'b0;
       end
-      for (int special = 0; special < 5; special++) begin
+      for (int special = 0; special < 7; special++) begin
         if (rec.frame == chk_frame[special] && rec.channel == chk_ch[special] &&
             rec.status != chk_status[special]) begin
           ok = 1'b0;
