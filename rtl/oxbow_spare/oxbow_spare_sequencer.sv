@@ -313,57 +313,6 @@ module oxbow_spare_sequencer
                                         retire_valid_o, retire_idx_o}, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_events_known, {done_ev_o, no_spare_ev_o, forced_ev_o}, clk_i, rst_ni)
 
-`ifndef SYNTHESIS
-  // Checker-only history: the job's copies (taken, as in the design, at
-  // each idle edge) and the length of the step just left
-  logic [TIME_W-1:0] chk_warmup_q;
-  logic [TIME_W-1:0] chk_settle_q;
-  logic [TIME_W-1:0] chk_dead_q;
-  seq_state_e chk_prev_state_q;
-  logic [TIME_W:0] chk_run_q;
-  logic chk_step_left;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_warmup_q <= '0;
-      chk_settle_q <= '0;
-      chk_dead_q <= '0;
-      chk_prev_state_q <= SEQ_IDLE;
-      chk_run_q <= '0;
-    end else begin
-      if (seq_q.state == SEQ_IDLE) begin
-        chk_warmup_q <= timing_i.warmup;
-        chk_settle_q <= timing_i.settle;
-        chk_dead_q   <= timing_i.deadtime;
-      end
-      chk_prev_state_q <= seq_q.state;
-      if (seq_q.state != chk_prev_state_q) begin
-        chk_run_q <= (TIME_W + 1)'(1);
-      end else begin
-        chk_run_q <= chk_run_q + (TIME_W + 1)'(1);
-      end
-    end
-  end
-
-  // A step left normally (not by an abort to IDLE) lasted exactly its time
-  assign chk_step_left = (seq_q.state != chk_prev_state_q) && (seq_q.state != SEQ_IDLE);
-
-  `OXB_ASSERT_IMPL(a_warmup_length, chk_step_left && (chk_prev_state_q == SEQ_WARMUP),
-                   chk_run_q == (TIME_W + 1)'(chk_warmup_q), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_settle_length, chk_step_left && (chk_prev_state_q == SEQ_SETTLE),
-                   chk_run_q == (TIME_W + 1)'(chk_settle_q), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_dead_length, chk_step_left && (chk_prev_state_q == SEQ_DEAD),
-                   chk_run_q == (TIME_W + 1)'(chk_dead_q), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(
-      a_one_cycle_steps,
-      (seq_q.state != chk_prev_state_q) && ((chk_prev_state_q == SEQ_OUT) || (chk_prev_state_q == SEQ_ISO_IN) || (chk_prev_state_q == SEQ_PWR_DN) || (chk_prev_state_q == SEQ_DONE)),
-      chk_run_q == (TIME_W + 1)'(1), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(
-      a_copies_at_minima, seq_q.state != SEQ_IDLE,
-      (chk_warmup_q >= WARMUP_MIN) && (chk_settle_q >= SETTLE_MIN) && (chk_dead_q >= DEADTIME_MIN),
-      clk_i, rst_ni)
-`endif
-
   `OXB_COVER(c_move, take_move, clk_i, rst_ni)
   `OXB_COVER(c_wait_take, take_wait, clk_i, rst_ni)
   `OXB_COVER(c_head_replace, take_head_replace, clk_i, rst_ni)

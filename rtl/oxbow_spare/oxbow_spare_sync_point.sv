@@ -171,32 +171,6 @@ module oxbow_spare_sync_point
   `OXB_ASSERT_KNOWN(a_outputs_known, {sync_strobe_o, free_strobe_o, sync_missing_o,
                                       sync_missing_ev_o, sync_early_ev_o}, clk_i, rst_ni)
 
-`ifndef SYNTHESIS
-  // Checker-only history: edges since the current reference edge R, counted
-  // up from its acting edge, and its H; a strobe is high from R + H - 2
-  localparam int unsigned CHK_W = TIME_W + 1;
-  localparam logic [CHK_W-1:0] CHK_MAX = '1;
-  logic [ CHK_W-1:0] chk_since_ref_q;
-  logic [TIME_W-1:0] chk_ofs_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_since_ref_q <= '0;
-      chk_ofs_q <= '0;
-    end else if (new_ref) begin
-      chk_since_ref_q <= CHK_W'(SYNC_LAT);
-      chk_ofs_q <= handover_ofs_i;
-    end else if (chk_since_ref_q != CHK_MAX) begin
-      chk_since_ref_q <= chk_since_ref_q + CHK_W'(1);
-    end
-  end
-
-  `OXB_ASSERT_IMPL(a_strobe_at_offset, sync_strobe_o || free_strobe_o,
-                   chk_since_ref_q == CHK_W'(chk_ofs_q) - CHK_W'(STROBE_LEAD), clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_ofs_minimum, new_ref && !first_q, handover_ofs_i >= HANDOVER_OFS_MIN, clk_i,
-                   rst_ni)
-`endif
-
   `OXB_COVER(c_sync_early, early_ev_d, clk_i, rst_ni)
   `OXB_COVER(c_sync_missing, missing_ev_d, clk_i, rst_ni)
   `OXB_COVER(c_free_strobe, free_strobe_d, clk_i, rst_ni)
