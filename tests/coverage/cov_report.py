@@ -38,6 +38,9 @@ def main():
     if not files:
         sys.exit(f"coverage: no rtl/{block}/ or rtl/common/ file in {file_list}")
 
+    def own_source(path):
+        return path in files or path.startswith(f"tests/{block}/")
+
     # Points: code points keyed by source position, whatever hierarchy ran them
     code = defaultdict(int)
     named = defaultdict(int)
@@ -53,6 +56,8 @@ def main():
                 sys.exit(f"coverage: {merged}:{number}: unparsed line {line[:80]!r}")
             if kind in KINDS and fields.get("f") in files:
                 code[(fields["f"], int(fields["l"]), fields.get("n", ""), kind, fields["o"])] += count
+            elif kind in ("user", "covergroup") and not own_source(fields.get("f", "")):
+                continue  # another block's instance in the bench (its own report counts it)
             elif kind == "user":
                 named[fields["page"].split("/", 1)[-1] + "." + fields["o"]] += count
             elif kind == "covergroup":

@@ -46,6 +46,11 @@ tree() {
   cp -r "$OUT/rtl" "$dir/rtl"
   cp tests/run_tests.sh "$dir/tests/"
   cp -r "$OUT/bench" "$dir/tests/$BLOCK"
+  # Other blocks' benches and models that a build.args names (e.g. the monitor's C model)
+  for other in tests/*/; do
+    other=${other%/}
+    [ -e "$dir/$other" ] || [ "$other" = tests/cases ] || ln -s "$PWD/$other" "$dir/$other"
+  done
   [ -f "tests/cases/$BLOCK/configs.list" ] && cp "tests/cases/$BLOCK/configs.list" "$dir/tests/cases/$BLOCK/"
   : >"$dir/tests/cases/$BLOCK/unit.list"
   : >"$dir/tests/cases/$BLOCK/top.list"
