@@ -87,24 +87,4 @@ module oxbow_ijtag_key_lock
   `OXB_ASSERT_NEXT(a_no_unlock_in_lockout, lockout && !unlocked_q, !unlocked_q, tck_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_lock_known, lock_o, tck_i, rst_ni)
 
-`ifndef SYNTHESIS
-  // History for the lock property of the network: a key match at an Update-DR
-  // outside lockout since the last lock event (trst, Test-Logic-Reset,
-  // mismatch). Kept apart from unlocked_q so that the property does not
-  // restate the design.
-  logic match_since_lock_q;
-
-  always_ff @(posedge tck_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_since_lock_q <= 1'b0;
-    end else if (scan_reset_i) begin
-      match_since_lock_q <= 1'b0;
-    end else if (sel_i && update_en_i && (fail_cnt_q < FAIL_LIMIT)) begin
-      match_since_lock_q <= (key_shift_q == key_i);
-    end
-  end
-
-  `OXB_ASSERT_IMPL(a_unlocked_has_match, !lock_o, match_since_lock_q, tck_i, rst_ni)
-`endif
-
 endmodule

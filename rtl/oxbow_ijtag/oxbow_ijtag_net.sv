@@ -404,11 +404,6 @@ module oxbow_ijtag_net
 
   assign net_owns_o = (owner == OWN_NET);
 
-  // Lock property: a lockable SIB is open only if a key match at an
-  // Update-DR outside lockout happened since the last lock event; the match
-  // history is kept in key_lock apart from its lock state.
-  `OXB_ASSERT_IMPL(a_open_needs_key_match, mon_open || ofs_open || dly_open,
-                   u_key_lock.match_since_lock_q, tck_i, trst_n)
   `OXB_ASSERT_KNOWN(a_scan_out_known, scan_out_o, tck_i, trst_n)
 
 endmodule

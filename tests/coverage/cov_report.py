@@ -38,7 +38,11 @@ def main():
     if not files:
         sys.exit(f"coverage: no rtl/{block}/ or rtl/common/ file in {file_list}")
 
+    root = os.getcwd() + os.sep
+
     def own_source(path):
+        # Sources named through build.args carry the absolute repository path
+        path = path[len(root):] if path.startswith(root) else path
         return path in files or path.startswith(f"tests/{block}/")
 
     # Points: code points keyed by source position, whatever hierarchy ran them
