@@ -81,7 +81,7 @@ module oxbow_ijtag_key_lock
   assign so_o   = key_shift_q[0];
   assign lock_o = ~unlocked_q;
 
-  `OXB_ASSERT(a_fail_cnt_max, fail_cnt_q <= FAIL_LIMIT, tck_i, rst_ni)
+  `OXB_ASSERT(a_fail_cnt_max, int'(fail_cnt_q) <= int'(MAX_FAIL), tck_i, rst_ni)
   `OXB_ASSERT_NEXT(a_unlock_needs_match, !unlocked_q && !(compare && key_match), !unlocked_q,
                    tck_i, rst_ni)
   `OXB_ASSERT_NEXT(a_no_unlock_in_lockout, lockout && !unlocked_q, !unlocked_q, tck_i, rst_ni)
