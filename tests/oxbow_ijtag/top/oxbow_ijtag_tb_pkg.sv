@@ -1,0 +1,1198 @@
+// oxbow_ijtag_tb_pkg: independent model of the oxbow_ijtag TAP and network,
+// written from doc/oxbow_ijtag.rst (sections 5 to 10 and 16). It is stepped at
+// every TCK rising edge with the pins and predicts TDO and TDO_EN, with a care
+// bit for capture fields whose value depends on clk_i timing.
+package oxbow_ijtag_tb_pkg;
+
+  // TAP states, encoded as in the specification's table (5.1)
+  localparam int ST_EXIT2_DR = 4'h0;
+  localparam int ST_EXIT1_DR = 4'h1;
+  localparam int ST_SHIFT_DR = 4'h2;
+  localparam int ST_PAUSE_DR = 4'h3;
+  localparam int ST_SELECT_IR = 4'h4;
+  localparam int ST_UPDATE_DR = 4'h5;
+  localparam int ST_CAPTURE_DR = 4'h6;
+  localparam int ST_SELECT_DR = 4'h7;
+  localparam int ST_EXIT2_IR = 4'h8;
+  localparam int ST_EXIT1_IR = 4'h9;
+  localparam int ST_SHIFT_IR = 4'hA;
+  localparam int ST_PAUSE_IR = 4'hB;
+  localparam int ST_IDLE = 4'hC;
+  localparam int ST_UPDATE_IR = 4'hD;
+  localparam int ST_CAPTURE_IR = 4'hE;
+  localparam int ST_TLR = 4'hF;
+
+  // Element identifiers of the scan path
+  localparam int EL_SIB_KEY = 0;
+  localparam int EL_SIB_MON = 1;
+  localparam int EL_SIB_OFS = 2;
+  localparam int EL_SIB_DLY = 3;
+  localparam int EL_SIB_CH0 = 4;  // SIB_dly[k] = EL_SIB_CH0 + k
+  localparam int EL_KEY = 100;
+  localparam int EL_BR = 101;
+  localparam int EL_MON = 102;
+  localparam int EL_OFS = 103;
+  localparam int EL_DLY0 = 110;  // dly_tdr[k] = EL_DLY0 + k
+  localparam int EL_IDCODE = 200;
+  localparam int EL_BYPASS = 201;
+
+  // Fixed layouts (section 8)
+  localparam int OFS_W = 26;
+  localparam int OFS_UPD_W = 22;
+  localparam int DLY_W = 18;
+  localparam int BR_W = 98;
+  localparam int BR_UPD_W = 54;
+  localparam int MON_CH_W = 16;
+
+  // Settle windows (edges of both clocks after the last change) beyond which a
+  // clk_i-dependent capture field is predicted exactly: derived from the
+  // bounds of section 9.3 (update: 4 T_c + 4 T_t held wait, load by d4,
+  // pending low 4 T_t after; snapshots 8 T_t + 4 T_c) with margin.
+  localparam int SETTLE_T = 14;
+  localparam int SETTLE_C = 14;
+  localparam int ARB_SETTLE_T = 24;
+  localparam int ARB_SETTLE_C = 24;
+
+  function automatic int tap_next(int state, bit tms);
+    case (state)
+      ST_TLR: return tms ? ST_TLR : ST_IDLE;
+      ST_IDLE: return tms ? ST_SELECT_DR : ST_IDLE;
+      ST_SELECT_DR: return tms ? ST_SELECT_IR : ST_CAPTURE_DR;
+      ST_CAPTURE_DR: return tms ? ST_EXIT1_DR : ST_SHIFT_DR;
+      ST_SHIFT_DR: return tms ? ST_EXIT1_DR : ST_SHIFT_DR;
+      ST_EXIT1_DR: return tms ? ST_UPDATE_DR : ST_PAUSE_DR;
+      ST_PAUSE_DR: return tms ? ST_EXIT2_DR : ST_PAUSE_DR;
+      ST_EXIT2_DR: return tms ? ST_UPDATE_DR : ST_SHIFT_DR;
+      ST_UPDATE_DR: return tms ? ST_SELECT_DR : ST_IDLE;
+      ST_SELECT_IR: return tms ? ST_TLR : ST_CAPTURE_IR;
+      ST_CAPTURE_IR: return tms ? ST_EXIT1_IR : ST_SHIFT_IR;
+      ST_SHIFT_IR: return tms ? ST_EXIT1_IR : ST_SHIFT_IR;
+      ST_EXIT1_IR: return tms ? ST_UPDATE_IR : ST_PAUSE_IR;
+      ST_PAUSE_IR: return tms ? ST_EXIT2_IR : ST_PAUSE_IR;
+      ST_EXIT2_IR: return tms ? ST_UPDATE_IR : ST_SHIFT_IR;
+      ST_UPDATE_IR: return tms ? ST_SELECT_DR : ST_IDLE;
+      default: return ST_TLR;
+    endcase
+  endfunction
+
+  function automatic string tap_name(int state);
+    case (state)
+      ST_TLR: return "Test-Logic-Reset";
+      ST_IDLE: return "Run-Test/Idle";
+      ST_SELECT_DR: return "Select-DR-Scan";
+      ST_CAPTURE_DR: return "Capture-DR";
+      ST_SHIFT_DR: return "Shift-DR";
+      ST_EXIT1_DR: return "Exit1-DR";
+      ST_PAUSE_DR: return "Pause-DR";
+      ST_EXIT2_DR: return "Exit2-DR";
+      ST_UPDATE_DR: return "Update-DR";
+      ST_SELECT_IR: return "Select-IR-Scan";
+      ST_CAPTURE_IR: return "Capture-IR";
+      ST_SHIFT_IR: return "Shift-IR";
+      ST_EXIT1_IR: return "Exit1-IR";
+      ST_PAUSE_IR: return "Pause-IR";
+      ST_EXIT2_IR: return "Exit2-IR";
+      ST_UPDATE_IR: return "Update-IR";
+      default: return "?";
+    endcase
+  endfunction
+
+  // Instrument-side pins seen by the network at a TCK edge
+  typedef struct {
+    bit        comp;
+    bit [15:0] finish;
+    bit [14:0] code[16];
+  } tck_pins_t;
+
+  // Capture value of one element: bits and care mask, bit 0 nearest TDO
+  typedef struct {
+    bit val[$];
+    bit care[$];
+  } bits_t;
+
+  class ijtag_model;
+    // Parameters of the configuration under test
+    int num_ch, key_w, max_fail, ir_w, dac_bits, tdc_taps, csr_aw, br_timeout;
+    bit [31:0] idcode;
+    bit [255:0] key;  // key_i
+
+    // TAP
+    int state;
+    bit [7:0] ir_upd;
+    bit ir_q[$];
+    bit tap_rst;  // trst_n (synchronized) asserted
+    int tap_rel;  // TCK edges since trst_ni rose while tap_rst
+    bit trst_pin;
+
+    // xrst_tck_n (trst_ni AND rst_ni), the TDRs' reset
+    bit x_rst;
+    int x_rel;
+    bit rst_pin;
+
+    // Data-register path of the current scan: index 0 nearest TDO
+    bit pv[$];
+    bit pc[$];
+    int el_id[$];
+    int el_off[$];
+    int el_len[$];
+
+    // SIBs: 0 key, 1 mon, 2 ofs, 3 dly, 4+k dly[k]
+    bit sib_u[20];
+    bit unlocked;
+    int fail_cnt;
+
+    // TDR update stages
+    bit [OFS_UPD_W-1:0] ofs_upd;
+    bit [15:0] dly_en;
+    bit [BR_UPD_W-1:0] br_upd;
+
+    // Edge counters and the settle bookkeeping of the crossings
+    longint tck_n, clk_n;
+    longint ofs_send_t, ofs_send_c;
+    longint dly_send_t, dly_send_c;
+    longint arb_t, arb_c;
+    longint mon_t, mon_c;
+
+    // Arbiter, tracked while the engine is idle: possible states (bit 0
+    // engine, bit 1 network) and the sticky conflict
+    bit eng_idle;
+    bit trace;  // print the bridge commands (+trace)
+    bit [1:0] arb_set;
+    bit arb_conflict;
+    bit arb_conflict_known;
+    bit [15:0] clk_dly_en;  // last delay-enable word sent towards clk_i
+    // every word sent towards clk_i (X1, X3) since the bench last cleared it
+    bit [OFS_UPD_W-1:0] ofs_hist[$];
+    bit [15:0] den_hist[$];
+    bit [OFS_UPD_W-1:0] clk_ofs;
+
+    // Monitor snapshot inputs (from clk_i)
+    bit [15:0][12:0] mon_trim;  // {sign, mag[11:0]} per channel
+    bit [15:0] mon_spare;
+    bit mon_valid_known;
+
+    // Bridge: tck_i state and an independent memory of the answering slave
+    bit br_oracle;  // 1: the bench's memory slave, predicted from br_mem
+    bit br_known;  // the response fields are predictable
+    bit br_upd_known;  // the update stage is predictable
+    bit br_inflight;
+    longint br_acc_t, br_acc_c;
+    int br_lat_c;  // clk_i edges a transaction may take at most (slave side)
+    bit br_answer;  // slave answers (0: timeout)
+    bit [31:0] br_mem[int];
+    bit br_pending, br_overrun, br_done, br_error;
+    bit [7:0] br_count;
+    bit [31:0] br_rdata;
+    bit [7:0] br_master_count;
+    bit [31:0] br_master_rdata;  // the bus master's result register (rst_ni only)
+    bit [7:0] br_next_count;
+    bit br_next_error;
+    bit [31:0] br_next_rdata;
+
+    // Pin histories at TCK edges: [0] newest
+    bit comp_h[3];
+    bit [15:0] fin_h[3];
+    tck_pins_t pins_now;
+
+    // Predictions and statistics
+    int last_path_len;
+    int updates, captures;
+
+    function new(int num_ch, int key_w, int max_fail, int ir_w, bit [31:0] idcode, int dac_bits,
+                 int tdc_taps, int csr_aw, int br_timeout, bit [255:0] key);
+      this.num_ch = num_ch;
+      this.key_w = key_w;
+      this.max_fail = max_fail;
+      this.ir_w = ir_w;
+      this.idcode = idcode;
+      this.dac_bits = dac_bits;
+      this.tdc_taps = tdc_taps;
+      this.csr_aw = csr_aw;
+      this.br_timeout = br_timeout;
+      this.key = key;
+      eng_idle = 1;
+      br_oracle = 1;
+      br_answer = 1;
+      br_lat_c = 8;
+      trst_pin = 0;
+      rst_pin = 0;
+      br_master_rdata = 0;
+      power_on();
+    endfunction
+
+    // Everything as at power-on (both resets asserted)
+    function void power_on();
+      tck_n   = 0;
+      clk_n   = 0;
+      state   = ST_TLR;
+      ir_upd  = 8'(idcode_code());
+      tap_rst = 1;
+      tap_rel = 0;
+      x_rst   = 1;
+      x_rel   = 0;
+      trst_reset();
+      rst_reset();
+      br_master_count = 0;
+      arb_set = 2'b01;
+      arb_conflict = 0;
+      arb_conflict_known = 1;
+      mon_valid_known = 1;
+      mon_t = 0;
+      mon_c = 0;
+    endfunction
+
+    function int idcode_code();
+      return 1;
+    endfunction
+
+    // ------------------------------------------------------------ resets ----
+    function void trst_reset();
+      state  = ST_TLR;
+      ir_upd = 8'(idcode_code());
+      foreach (sib_u[i]) sib_u[i] = 0;
+      unlocked = 0;
+      fail_cnt = 0;
+      pv.delete();
+      pc.delete();
+      el_id.delete();
+      el_off.delete();
+      el_len.delete();
+      ir_q.delete();
+      tdr_reset();
+      // the clk_i drive words go to 0 at once (xrst_clk_n)
+      arb_words(0, 0);
+      if (eng_idle) arb_set = 2'b01;
+    endfunction
+
+    function void tdr_reset();
+      ofs_upd = 0;
+      dly_en = 0;
+      br_upd = 0;
+      br_pending = 0;
+      br_overrun = 0;
+      br_done = 0;
+      br_error = 0;
+      br_count = 0;
+      br_rdata = 0;
+      br_inflight = 0;
+      br_known = 1;
+      br_upd_known = 1;
+      mon_valid_known = 0;  // the shadow refills after the release
+      mon_t = tck_n;
+      mon_c = clk_n;
+    endfunction
+
+    function void rst_reset();
+      tdr_reset();
+      // bus master and arbiter (rst_ni alone)
+      br_master_count = 0;
+      br_master_rdata = 0;
+      arb_set = 2'b01;
+      arb_conflict = 0;
+      arb_conflict_known = 1;
+      arb_words(0, 0);
+    endfunction
+
+    function void set_trst(bit value);
+      if (!value) begin
+        trst_reset();
+        tap_rst = 1;
+        tap_rel = 0;
+        x_rst   = 1;
+        x_rel   = 0;
+      end
+      trst_pin = value;
+    endfunction
+
+    function void set_rst(bit value);
+      if (!value) begin
+        rst_reset();
+        x_rst = 1;
+        x_rel = 0;
+        // TDR flops in the current path hold their reset value
+        zero_tdrs_in_path();
+      end
+      rst_pin = value;
+    endfunction
+
+    function void zero_tdrs_in_path();
+      foreach (el_id[i]) begin
+        if (el_id[i] >= EL_BR && el_id[i] < EL_IDCODE) begin
+          for (int b = 0; b < el_len[i]; b++) begin
+            pv[el_off[i]+b] = 0;
+            pc[el_off[i]+b] = 1;
+          end
+        end
+      end
+    endfunction
+
+    // --------------------------------------------------------- clk_i side ----
+    function void clk_tick(bit [15:0][12:0] trim, bit [15:0] spare);
+      clk_n++;
+      if (trim != mon_trim || spare != mon_spare) begin
+        mon_trim = trim;
+        mon_spare = spare;
+        mon_t = tck_n;
+        mon_c = clk_n;
+      end
+    endfunction
+
+    function bit settled(longint t, longint c, int need_t, int need_c);
+      return (tck_n - t) >= need_t && (clk_n - c) >= need_c;
+    endfunction
+
+    // ----------------------------------------------------------- arbiter ----
+    function void arb_event();
+      arb_t = tck_n;
+      arb_c = clk_n;
+    endfunction
+
+    function bit [1:0] arb_step(bit [1:0] states, bit [OFS_UPD_W-1:0] ofs, bit [15:0] den);
+      bit net_sw_any;
+      bit net_open;
+      bit [1:0] result;
+      net_sw_any = ofs[1] && (int'(ofs[5:2]) < num_ch);
+      net_open = !net_sw_any && ((den & mask_ch()) == 0);
+      result = states;
+      if (net_open) result = ofs[0] ? 2'b10 : 2'b01;
+      return result;
+    endfunction
+
+    function bit [15:0] mask_ch();
+      return 16'((32'h1 << num_ch) - 1);
+    endfunction
+
+    // New clk_i words from X1 and/or X3: they may land in either order
+    function void arb_words(bit [OFS_UPD_W-1:0] new_ofs, bit [15:0] new_den);
+      bit [1:0] s1, s2, s3;
+      bit [1:0] was;
+      was = arb_set;
+      s1 = arb_step(arb_set, new_ofs, new_den);
+      s2 = arb_step(arb_step(arb_set, new_ofs, clk_dly_en), new_ofs, new_den);
+      s3 = arb_step(arb_step(arb_set, clk_ofs, new_den), new_ofs, new_den);
+      arb_set = s1 | s2 | s3;
+      // an engine-to-network grant clears the conflict flag
+      if (was[0] && arb_set[1]) arb_conflict = (arb_set == 2'b10) ? 0 : arb_conflict;
+      clk_ofs = new_ofs;
+      clk_dly_en = new_den;
+      ofs_hist.push_back(new_ofs);
+      den_hist.push_back(new_den);
+      while (ofs_hist.size() > 64) void'(ofs_hist.pop_front());
+      while (den_hist.size() > 64) void'(den_hist.pop_front());
+      arb_event();
+    endfunction
+
+    // -------------------------------------------------------- the bridge ----
+    function bit br_settled();
+      int need_c;
+      need_c = 12 + (br_answer ? br_lat_c : br_timeout + 2);
+      return !br_inflight || settled(br_acc_t, br_acc_c, SETTLE_T, need_c);
+    endfunction
+
+    function void br_retire();
+      if (br_inflight && br_settled()) begin
+        br_inflight = 0;
+        br_pending = 0;
+        br_done = 1;
+        br_count = br_next_count;
+        br_error = br_next_error;
+        br_rdata = br_next_rdata;
+      end
+    endfunction
+
+    // Response fields once the test has found them (non-oracle slave)
+    function void br_resync(bit [7:0] count, bit error, bit [31:0] rdata, bit done);
+      br_known = 1;
+      br_upd_known = 1;
+      br_inflight = 0;
+      br_pending = 0;
+      br_count = count;
+      br_master_count = count;
+      br_master_rdata = rdata;
+      br_error = error;
+      br_rdata = rdata;
+      br_done = done;
+      br_overrun = 0;
+    endfunction
+
+    // A write the slave is known to have taken (tests that resolve a drop)
+    function void br_mem_write(int addr, bit [31:0] wdata, bit [3:0] be);
+      bit [31:0] old;
+      addr = addr & ((1 << csr_aw) - 1);
+      old  = br_mem.exists(addr) ? br_mem[addr] : 32'h0;
+      for (int lane = 0; lane < 4; lane++) if (be[lane]) old[lane*8+:8] = wdata[lane*8+:8];
+      br_mem[addr] = old;
+    endfunction
+
+    function void br_command(bit [BR_UPD_W-1:0] word);
+      bit [1:0] cmd;
+      int addr;
+      bit [31:0] wdata;
+      bit [3:0] be;
+      cmd = word[1:0];
+      if (cmd == 2'b00 || cmd == 2'b11) return;
+      if (trace)
+        $display(
+            "model %0t: bridge cmd %0d addr 0x%0h wdata 0x%0h be 0x%0h inflight %0d settled %0d",
+            $realtime,
+            cmd,
+            word[53:38],
+            word[37:6],
+            word[5:2],
+            br_inflight,
+            br_settled()
+        );
+      br_retire();
+      if (br_inflight) begin
+        // accepted or dropped depends on clk_i timing: the test resolves it
+        br_known = 0;
+        br_upd_known = 0;
+        br_upd = word;
+        return;
+      end
+      br_upd = word;
+      br_overrun = 0;
+      br_inflight = 1;
+      br_pending = 1;
+      br_acc_t = tck_n;
+      br_acc_c = clk_n;
+      br_master_count = br_master_count + 1;
+      br_next_count = br_master_count;
+      br_next_rdata = br_master_rdata;  // a write leaves the master's rdata
+      addr = int'(word[53:38]) & ((1 << csr_aw) - 1);
+      wdata = word[37:6];
+      be = word[5:2];
+      br_next_error = !br_answer;
+      if (!br_oracle) begin
+        br_known = 0;
+        return;
+      end
+      if (cmd == 2'b01) begin
+        if (!br_answer) br_next_rdata = 0;
+        else br_next_rdata = br_mem.exists(addr) ? br_mem[addr] : 32'h0;
+        br_master_rdata = br_next_rdata;
+      end else if (br_answer) begin
+        bit [31:0] old;
+        old = br_mem.exists(addr) ? br_mem[addr] : 32'h0;
+        for (int lane = 0; lane < 4; lane++) if (be[lane]) old[lane*8+:8] = wdata[lane*8+:8];
+        br_mem[addr] = old;
+      end
+    endfunction
+
+    // ----------------------------------------------------------- capture ----
+    function void push_bits(int id, bit val[$], bit care[$]);
+      el_id.push_back(id);
+      el_off.push_back(pv.size());
+      el_len.push_back(val.size());
+      foreach (val[i]) begin
+        pv.push_back(val[i]);
+        pc.push_back(care[i]);
+      end
+    endfunction
+
+    function void push_word(int id, int width, bit [255:0] val, bit [255:0] care);
+      bit v[$];
+      bit c[$];
+      for (int i = 0; i < width; i++) begin
+        v.push_back(val[i]);
+        c.push_back(care[i]);
+      end
+      push_bits(id, v, c);
+    endfunction
+
+    function bit lock();
+      return !unlocked;
+    endfunction
+
+    function bit sib_open(int idx);
+      if (idx >= EL_SIB_MON && idx <= EL_SIB_DLY) return sib_u[idx] && !lock();
+      return sib_u[idx];
+    endfunction
+
+    // Synchronized level captured at this edge: the pin two edges ago, known
+    // when the pin was the same one edge before and after that sample
+    function void sync_level(bit h0, bit h1, bit h2, output bit val, output bit care);
+      val  = h1;
+      care = (h0 == h1) && (h1 == h2);
+    endfunction
+
+    function void cap_ofs();
+      bit [25:0] v, c;
+      bit lv, lc;
+      v = '0;
+      c = '1;
+      v[21:0] = ofs_upd;
+      v[22] = 0;
+      c[22] = settled(ofs_send_t, ofs_send_c, SETTLE_T, SETTLE_C);
+      sync_level(comp_h[0], comp_h[1], comp_h[2], lv, lc);
+      v[23] = lv;
+      c[23] = lc;
+      v[24] = arb_set[1];
+      c[24] = eng_idle && (arb_set != 2'b11) && settled(arb_t, arb_c, ARB_SETTLE_T, ARB_SETTLE_C);
+      v[25] = arb_conflict;
+      c[25] = eng_idle && arb_conflict_known && settled(arb_t, arb_c, ARB_SETTLE_T, ARB_SETTLE_C);
+      if (x_rst) begin
+        v = 0;
+        c = '1;
+      end
+      push_word(EL_OFS, OFS_W, 256'(v), 256'(c));
+    endfunction
+
+    function void cap_dly(int k);
+      bit [17:0] v, c;
+      bit lv, lc;
+      v = '0;
+      c = '1;
+      v[0] = dly_en[k];
+      c[1] = settled(dly_send_t, dly_send_c, SETTLE_T, SETTLE_C);
+      sync_level(fin_h[0][k], fin_h[1][k], fin_h[2][k], lv, lc);
+      v[2] = lv;
+      c[2] = lc;
+      if (lv) v[17:3] = pins_now.code[k] & 15'((1 << tdc_taps) - 1);
+      c[17:3] = lc ? '1 : '0;
+      if (x_rst) begin
+        v = 0;
+        c = '1;
+      end
+      push_word(EL_DLY0 + k, DLY_W, 256'(v), 256'(c));
+    endfunction
+
+    function void cap_mon();
+      bit v[$];
+      bit c[$];
+      bit known;
+      bit [15:0] entry;
+      known = mon_valid_known ? 1 : settled(mon_t, mon_c, SETTLE_T, SETTLE_C);
+      if (x_rst) known = 1;
+      v.push_back(!x_rst);
+      c.push_back(known);
+      for (int k = 0; k < num_ch; k++) begin
+        entry = 0;
+        entry[11:0] = mon_trim[k][11:0] & 12'((1 << dac_bits) - 1);
+        entry[12] = mon_trim[k][12];
+        entry[13] = mon_spare[k];
+        if (x_rst) entry = 0;
+        for (int b = 0; b < MON_CH_W; b++) begin
+          v.push_back(entry[b]);
+          c.push_back(known);
+        end
+      end
+      push_bits(EL_MON, v, c);
+    endfunction
+
+    function void cap_br();
+      bit [97:0] v, c;
+      bit kn;
+      br_retire();
+      v = '0;
+      c = '1;
+      v[53:0] = br_upd;
+      kn = br_known && !br_inflight;
+      v[54] = br_pending;
+      v[55] = br_overrun;
+      v[56] = br_done;
+      v[57] = br_error;
+      v[65:58] = br_count;
+      v[97:66] = br_rdata;
+      c[54] = kn;
+      c[55] = br_known;
+      c[97:56] = kn ? '1 : '0;
+      if (!br_upd_known) c[53:0] = '0;
+      if (x_rst) begin
+        v = 0;
+        c = '1;
+      end
+      push_word(EL_BR, BR_W, 256'(v), 256'(c));
+    endfunction
+
+    function void cap_key();
+      bit [255:0] v;
+      v = '0;
+      v[0] = unlocked;
+      v[1] = (fail_cnt == max_fail);
+      v[5:2] = 4'(fail_cnt);
+      push_word(EL_KEY, key_w, v, '1);
+    endfunction
+
+    function void cap_sib(int idx);
+      push_word(idx, 1, 256'(sib_open(idx)), 256'(1));
+    endfunction
+
+    // Build the path of the network as captured, from the TDO end
+    function void capture_network();
+      pv.delete();
+      pc.delete();
+      el_id.delete();
+      el_off.delete();
+      el_len.delete();
+      if (sib_open(EL_SIB_DLY)) begin
+        for (int k = num_ch - 1; k >= 0; k--) begin
+          if (sib_open(EL_SIB_CH0 + k)) cap_dly(k);
+          cap_sib(EL_SIB_CH0 + k);
+        end
+      end
+      cap_sib(EL_SIB_DLY);
+      if (sib_open(EL_SIB_OFS)) cap_ofs();
+      cap_sib(EL_SIB_OFS);
+      if (sib_open(EL_SIB_MON)) begin
+        cap_mon();
+        cap_br();
+      end
+      cap_sib(EL_SIB_MON);
+      if (sib_open(EL_SIB_KEY)) cap_key();
+      cap_sib(EL_SIB_KEY);
+      last_path_len = pv.size();
+      captures++;
+    endfunction
+
+    function int path_len();
+      int len;
+      len = 4;
+      if (sib_open(EL_SIB_KEY)) len += key_w;
+      if (sib_open(EL_SIB_MON)) len += BR_W + 1 + MON_CH_W * num_ch;
+      if (sib_open(EL_SIB_OFS)) len += OFS_W;
+      if (sib_open(EL_SIB_DLY)) begin
+        len += num_ch;
+        for (int k = 0; k < num_ch; k++) if (sib_open(EL_SIB_CH0 + k)) len += DLY_W;
+      end
+      return len;
+    endfunction
+
+    // ------------------------------------------------------------ update ----
+    function bit [255:0] el_bits(int i);
+      bit [255:0] w;
+      w = '0;
+      for (int b = 0; b < el_len[i] && b < 256; b++) w[b] = pv[el_off[i]+b];
+      return w;
+    endfunction
+
+    function bit el_known(int i);
+      for (int b = 0; b < el_len[i]; b++) if (!pc[el_off[i]+b]) return 0;
+      return 1;
+    endfunction
+
+    function void update_network();
+      bit lock_before;
+      bit key_in;
+      bit key_match;
+      bit ofs_in, dly_in;
+      bit [OFS_UPD_W-1:0] new_ofs;
+      bit [15:0] new_den;
+      bit [255:0] w;
+      lock_before = lock();
+      key_in = 0;
+      ofs_in = 0;
+      dly_in = 0;
+      new_ofs = ofs_upd;
+      new_den = dly_en;
+      updates++;
+      foreach (el_id[i]) begin
+        w = el_bits(i);
+        if (el_id[i] < EL_KEY) begin
+          if (el_id[i] >= EL_SIB_MON && el_id[i] <= EL_SIB_DLY)
+            sib_u[el_id[i]] = w[0] && !lock_before;
+          else sib_u[el_id[i]] = w[0];
+        end else if (el_id[i] == EL_KEY) begin
+          key_in = 1;
+          key_match = 1;
+          for (int b = 0; b < key_w; b++) if (w[b] != key[b]) key_match = 0;
+        end else if (el_id[i] == EL_OFS && !x_rst) begin
+          ofs_in  = 1;
+          new_ofs = w[OFS_UPD_W-1:0];
+        end else if (el_id[i] >= EL_DLY0 && el_id[i] < EL_DLY0 + 16 && !x_rst) begin
+          dly_in = 1;
+          new_den[el_id[i]-EL_DLY0] = w[0];
+        end else if (el_id[i] == EL_BR && !x_rst) begin
+          br_command(w[BR_UPD_W-1:0]);
+        end
+      end
+      if (key_in && fail_cnt != max_fail) begin
+        if (key_match) begin
+          unlocked = 1;
+          fail_cnt = 0;
+        end else begin
+          unlocked = 0;
+          fail_cnt++;
+        end
+      end
+      if (ofs_in) begin
+        ofs_upd = new_ofs;
+        ofs_send_t = tck_n;
+        ofs_send_c = clk_n;
+      end
+      if (dly_in) begin
+        dly_en = new_den;
+        dly_send_t = tck_n;
+        dly_send_c = clk_n;
+      end
+      if (ofs_in || dly_in) arb_words(ofs_in ? new_ofs : clk_ofs, dly_in ? new_den : clk_dly_en);
+    endfunction
+
+    function void scan_reset();
+      foreach (sib_u[i]) sib_u[i] = 0;
+      unlocked = 0;
+      ofs_upd = 0;
+      dly_en = 0;
+      br_upd = 0;
+      ofs_send_t = tck_n;
+      ofs_send_c = clk_n;
+      dly_send_t = tck_n;
+      dly_send_c = clk_n;
+      if (clk_ofs != 0 || clk_dly_en != 0) arb_words(0, 0);
+    endfunction
+
+    // ----------------------------------------------------------- TCK edge ----
+    // Expected TDO/TDO_EN sampled at the coming rising edge
+    function void predict(output bit tdo, output bit tdo_en, output bit care);
+      tdo = 0;
+      tdo_en = 0;
+      care = 1;
+      if (tap_rst) return;
+      if (state == ST_SHIFT_IR) begin
+        tdo = ir_q.size() > 0 ? ir_q[0] : 0;
+        tdo_en = 1;
+      end else if (state == ST_SHIFT_DR) begin
+        tdo_en = 1;
+        if (pv.size() > 0) begin
+          tdo  = pv[0];
+          care = pc[0];
+        end
+      end
+    endfunction
+
+    function int instr();
+      if (ir_upd == 8'(idcode_code())) return 1;
+      if (ir_upd == 8'd2) return 2;
+      return 0;
+    endfunction
+
+    // One TCK rising edge with the pins as sampled there
+    function void step(bit tms, bit tdi, tck_pins_t pins);
+      bit lock_before;
+      int nxt;
+      tck_n++;
+      pins_now  = pins;
+      comp_h[2] = comp_h[1];
+      comp_h[1] = comp_h[0];
+      comp_h[0] = pins.comp;
+      fin_h[2]  = fin_h[1];
+      fin_h[1]  = fin_h[0];
+      fin_h[0]  = pins.finish;
+      if (tap_rst) begin
+        if (trst_pin) begin
+          tap_rel++;
+          if (tap_rel >= 2) tap_rst = 0;
+        end
+        if (x_rst && trst_pin && rst_pin) begin
+          x_rel++;
+          if (x_rel >= 2) x_rst = 0;
+        end
+        return;
+      end
+      lock_before = lock();
+      nxt = tap_next(state, tms);
+      case (state)
+        ST_TLR: begin
+          ir_upd = 8'(idcode_code());
+          scan_reset();
+        end
+        ST_CAPTURE_IR: begin
+          ir_q.delete();
+          for (int i = 0; i < ir_w; i++) ir_q.push_back(i == 0);
+        end
+        ST_SHIFT_IR: begin
+          void'(ir_q.pop_front());
+          ir_q.push_back(tdi);
+        end
+        ST_UPDATE_IR: begin
+          ir_upd = 0;
+          foreach (ir_q[i]) ir_upd[i] = ir_q[i];
+        end
+        ST_CAPTURE_DR: begin
+          if (instr() == 2) capture_network();
+          else begin
+            pv.delete();
+            pc.delete();
+            el_id.delete();
+            el_off.delete();
+            el_len.delete();
+            if (instr() == 1) push_word(EL_IDCODE, 32, 256'(idcode), '1);
+            else push_word(EL_BYPASS, 1, 0, '1);
+          end
+        end
+        ST_SHIFT_DR: begin
+          if (pv.size() > 0) begin
+            void'(pv.pop_front());
+            void'(pc.pop_front());
+            pv.push_back(tdi);
+            pc.push_back(1);
+          end
+        end
+        ST_UPDATE_DR: begin
+          if (instr() == 2) update_network();
+        end
+        default: ;
+      endcase
+      // a lock keeps every lockable SIB closed, at every edge
+      if (lock_before) begin
+        sib_u[EL_SIB_MON] = 0;
+        sib_u[EL_SIB_OFS] = 0;
+        sib_u[EL_SIB_DLY] = 0;
+      end
+      if (x_rst) begin
+        tdr_reset();
+        if (instr() == 2) zero_tdrs_in_path();
+        if (trst_pin && rst_pin) begin
+          x_rel++;
+          if (x_rel >= 2) x_rst = 0;
+        end
+      end
+      state = nxt;
+    endfunction
+
+    // ------------------------------------------------------------- views ----
+    // Element and bit of path position p as captured (for messages)
+    function string where_bit(int p);
+      foreach (el_id[i]) begin
+        if (p >= el_off[i] && p < el_off[i] + el_len[i])
+          return $sformatf("element %0d bit %0d", el_id[i], p - el_off[i]);
+      end
+      return "shifted-in bit";
+    endfunction
+
+    function int open_dly_count();
+      int n;
+      n = 0;
+      for (int k = 0; k < num_ch; k++) if (sib_u[EL_SIB_CH0+k]) n++;
+      return n;
+    endfunction
+
+    function bit lockout();
+      return fail_cnt == max_fail;
+    endfunction
+
+  endclass
+
+
+  // JTAG driver: TCK at a programmable period, TMS/TDI driven after the
+  // falling edge, TDO sampled at the rising edge and compared with the model
+  // at every edge; IR and DR scans; network scans with a flush marker.
+  class tb_drv;
+    virtual oxbow_ijtag_tb_if vif;
+    ijtag_model m;
+    int tck_lo_ps = 11300;
+    int tck_hi_ps = 11300;
+    bit chk_en = 1;
+    bit net2_chk = 0;
+    int shift_idx = 0;
+    realtime t_upd_dr = 0;  // time of the last Update-DR edge
+    realtime t_upd_ir = 0;
+    int cov_trans[16][2];
+    int pause_pct = 0;
+    int stop_lo_bit = -1;  // Shift-DR bit before which TCK stops low
+    int stop_hi_bit = -1;  // Shift-DR bit after whose rising edge TCK stops high
+    longint stop_ps = 0;
+    int n_err = 0;
+    int n_err_print = 0;
+    localparam int FLUSH_W = 24;
+    // Wanted contents of the next scan, by element (bit 0 nearest TDO)
+    bit want_sib[20];
+    bit [255:0] want_key;
+    bit [25:0] want_ofs;
+    bit [17:0] want_dly[16];
+    bit [97:0] want_br;
+    // Captured contents of the last scan and which elements were in its path
+    bit in_path[int];
+    bit [255:0] got_el[int];
+    bit got_mon[$];
+    int last_len;
+    int len_checked = 0;
+    int len_min = 100000, len_max = 0;
+    bit lens_seen[int];
+
+    function new(virtual oxbow_ijtag_tb_if vif, ijtag_model m);
+      this.vif = vif;
+      this.m   = m;
+    endfunction
+
+    function void err(string msg);
+      n_err++;
+      if (n_err_print < 40) begin
+        n_err_print++;
+        $display("ERROR: %0t tck#%0d: %s", $realtime, m.tck_n, msg);
+      end
+    endfunction
+
+    function void check_eq(string what, longint got, longint exp);
+      if (got != exp) err($sformatf("%s: got 0x%0h expected 0x%0h", what, got, exp));
+    endfunction
+
+    function tck_pins_t sample_pins();
+      tck_pins_t pins;
+      pins.comp   = vif.comp;
+      pins.finish = vif.finish;
+      for (int k = 0; k < 16; k++) pins.code[k] = vif.code[k];
+      return pins;
+    endfunction
+
+    task drive_net2();
+      vif.n2_select  = m.instr() == 2;
+      vif.n2_capture = m.state == ST_CAPTURE_DR && !m.tap_rst;
+      vif.n2_shift   = m.state == ST_SHIFT_DR && !m.tap_rst;
+      vif.n2_update  = m.state == ST_UPDATE_DR && !m.tap_rst;
+      vif.n2_reset   = m.state == ST_TLR || m.tap_rst;
+    endtask
+
+    task tck_cycle(input bit tms_v, input bit tdi_v, output bit tdo_s);
+      tck_rise(tms_v, tdi_v, tdo_s);
+      #((tck_hi_ps - 1) * 1ps);
+      vif.tck = 0;
+    endtask
+
+    task tck_rise(input bit tms_v, input bit tdi_v, output bit tdo_s);
+      bit ptdo, pen, pcare;
+      tck_pins_t pins;
+      int pre;
+      vif.tms = tms_v;
+      vif.tdi = tdi_v;
+      #(tck_lo_ps * 1ps);
+      m.predict(ptdo, pen, pcare);
+      tdo_s = vif.tdo;
+      pre   = m.state;
+      if (chk_en) begin
+        if (vif.tdo_en !== pen)
+          err($sformatf("tdo_en %b expected %b in %s", vif.tdo_en, pen, tap_name(m.state)));
+        if (pcare && vif.tdo !== ptdo)
+          err($sformatf(
+              "tdo %b expected %b in %s (bit %0d of the scan, %s)",
+              vif.tdo,
+              ptdo,
+              tap_name(
+                  m.state
+              ),
+              shift_idx,
+              m.where_bit(
+                  shift_idx
+              )
+              ));
+      end
+      if (net2_chk && pre == ST_SHIFT_DR && m.instr() == 2 && !m.tap_rst && pcare && vif.n2_so !== ptdo)
+        err($sformatf(
+            "client-port network: scan_out %b expected %b (bit %0d)", vif.n2_so, ptdo, shift_idx));
+      if (!m.tap_rst) cov_trans[m.state][tms_v]++;
+      pins = sample_pins();
+      vif.tck = 1;
+      m.step(tms_v, tdi_v, pins);
+      if (pre == ST_UPDATE_DR) t_upd_dr = $realtime;
+      if (pre == ST_UPDATE_IR) t_upd_ir = $realtime;
+      if (pre == ST_SHIFT_DR) shift_idx++;
+      if (pre == ST_CAPTURE_DR) shift_idx = 0;
+      // the client-port decodes change after the edge, like the TAP's state
+      #(1ps);
+      drive_net2();
+    endtask
+
+    task tck_n_cycles(bit tms_v, int n);
+      bit dummy;
+      repeat (n) tck_cycle(tms_v, 1'($urandom), dummy);
+    endtask
+
+    task tlr();
+      tck_n_cycles(1, 5);
+      tck_n_cycles(0, 1);
+    endtask
+
+    task ir_scan(input int code, output bit [7:0] cap);
+      bit bit_out;
+      cap = 0;
+      tck_n_cycles(1, 2);  // Select-DR, Select-IR
+      tck_n_cycles(0, 2);  // Capture-IR, Shift-IR
+      for (int i = 0; i < m.ir_w; i++) begin
+        tck_cycle(i == m.ir_w - 1, 1'(code >> i), bit_out);
+        cap[i] = bit_out;
+      end
+      tck_n_cycles(1, 1);  // Update-IR
+      tck_n_cycles(0, 1);  // Run-Test/Idle
+    endtask
+
+    task ir_set(int code);
+      bit [7:0] cap;
+      ir_scan(code, cap);
+    endtask
+
+    task dr_scan(input bit din[$], output bit dout[$], input int idle_after = 1);
+      bit bit_out;
+      dout.delete();
+      tck_n_cycles(1, 1);  // Select-DR
+      tck_n_cycles(0, 1);  // Capture-DR
+      if (din.size() == 0) begin
+        tck_n_cycles(1, 1);  // Capture-DR -> Exit1-DR
+      end else begin
+        tck_n_cycles(0, 1);  // -> Shift-DR
+        foreach (din[i]) begin
+          bit last;
+          last = (i == din.size() - 1);
+          if (!last && pause_pct > 0 && int'($urandom_range(99)) < pause_pct) begin
+            tck_cycle(1, din[i], bit_out);  // -> Exit1-DR
+            dout.push_back(bit_out);
+            tck_n_cycles(0, 1 + int'($urandom_range(3)));  // Pause-DR
+            tck_n_cycles(1, 1);  // Exit2-DR
+            tck_n_cycles(0, 1);  // -> Shift-DR
+          end else if (i == stop_hi_bit) begin
+            // TCK stopped high in the middle of Shift-DR
+            tck_rise(last, din[i], bit_out);
+            dout.push_back(bit_out);
+            #(stop_ps * 1ps);
+            vif.tck = 0;
+          end else begin
+            // TCK stopped low in the middle of Shift-DR
+            if (i == stop_lo_bit) #(stop_ps * 1ps);
+            tck_cycle(last, din[i], bit_out);
+            dout.push_back(bit_out);
+          end
+        end
+      end
+      tck_n_cycles(1, 1);  // Exit1-DR -> Update-DR
+      tck_n_cycles(0, 1);  // the update edge, -> Run-Test/Idle
+      tck_n_cycles(0, idle_after);
+    endtask
+
+    task want_from_model();
+      foreach (want_sib[i]) want_sib[i] = m.sib_u[i];
+      want_key = 256'(m.key);
+      want_ofs = 26'(m.ofs_upd);
+      for (int k = 0; k < 16; k++) want_dly[k] = 18'(m.dly_en[k]);
+      want_br = 98'(m.br_upd) & ~98'h3;  // NOP
+    endtask
+
+    task layout(output int ids[$], output int lens[$]);
+      ids.delete();
+      lens.delete();
+      if (m.sib_open(EL_SIB_DLY)) begin
+        for (int k = m.num_ch - 1; k >= 0; k--) begin
+          if (m.sib_open(EL_SIB_CH0 + k)) begin
+            ids.push_back(EL_DLY0 + k);
+            lens.push_back(DLY_W);
+          end
+          ids.push_back(EL_SIB_CH0 + k);
+          lens.push_back(1);
+        end
+      end
+      ids.push_back(EL_SIB_DLY);
+      lens.push_back(1);
+      if (m.sib_open(EL_SIB_OFS)) begin
+        ids.push_back(EL_OFS);
+        lens.push_back(OFS_W);
+      end
+      ids.push_back(EL_SIB_OFS);
+      lens.push_back(1);
+      if (m.sib_open(EL_SIB_MON)) begin
+        ids.push_back(EL_MON);
+        lens.push_back((1 + 16 * m.num_ch));
+        ids.push_back(EL_BR);
+        lens.push_back(BR_W);
+      end
+      ids.push_back(EL_SIB_MON);
+      lens.push_back(1);
+      if (m.sib_open(EL_SIB_KEY)) begin
+        ids.push_back(EL_KEY);
+        lens.push_back(m.key_w);
+      end
+      ids.push_back(EL_SIB_KEY);
+      lens.push_back(1);
+    endtask
+
+    function bit [255:0] want_bits(int id);
+      if (id < EL_KEY) return 256'(want_sib[id]);
+      if (id == EL_KEY) return want_key;
+      if (id == EL_OFS) return 256'(want_ofs);
+      if (id == EL_BR) return 256'(want_br);
+      if (id >= EL_DLY0 && id < EL_DLY0 + 16) return 256'(want_dly[id-EL_DLY0]);
+      return 256'($urandom);  // mon_tdr: read only, anything
+    endfunction
+
+    task net_scan(input int idle_after = 2);
+      int ids[$];
+      int lens[$];
+      bit din[$];
+      bit dout[$];
+      bit marker[$];
+      int len, off, measured;
+      bit [255:0] w;
+      layout(ids, lens);
+      len = 0;
+      foreach (lens[i]) len += lens[i];
+      if (len != m.path_len())
+        err($sformatf("bench layout %0d vs model path %0d", len, m.path_len()));
+      for (int i = 0; i < FLUSH_W; i++) marker.push_back(1'($urandom));
+      foreach (marker[i]) din.push_back(marker[i]);
+      foreach (ids[i]) begin
+        w = want_bits(ids[i]);
+        if (ids[i] == EL_MON) for (int b = 0; b < lens[i]; b++) din.push_back(1'($urandom));
+        else for (int b = 0; b < lens[i]; b++) din.push_back(w[b]);
+      end
+      dr_scan(din, dout, idle_after);
+      // path length measured by the marker
+      measured = -1;
+      for (int d = 0; d + FLUSH_W <= dout.size() && measured < 0; d++) begin
+        bit hit;
+        if (d < len - 8) continue;
+        hit = 1;
+        for (int j = 0; j < FLUSH_W; j++) if (dout[d+j] != marker[j]) hit = 0;
+        if (hit) measured = d;
+      end
+      if (measured != len) err($sformatf("path length by flush %0d, model %0d", measured, len));
+      len_checked++;
+      lens_seen[len] = 1;
+      if (len < len_min) len_min = len;
+      if (len > len_max) len_max = len;
+      last_len = measured;
+      // captured contents by element
+      in_path.delete();
+      got_el.delete();
+      got_mon.delete();
+      off = 0;
+      foreach (ids[i]) begin
+        w = '0;
+        for (int b = 0; b < lens[i]; b++) begin
+          if (b < 256) w[b] = dout[off+b];
+          if (ids[i] == EL_MON) got_mon.push_back(dout[off+b]);
+        end
+        in_path[ids[i]] = 1;
+        got_el[ids[i]]  = w;
+        off += lens[i];
+      end
+    endtask
+
+    function bit got(int id, int b);
+      if (!in_path.exists(id)) return 0;
+      return got_el[id][b];
+    endfunction
+
+    task enter_ijtag();
+      ir_set(2);
+    endtask
+
+    task unlock_and_open(bit mon_o, bit ofs_o, bit dly_o);
+      want_from_model();
+      want_sib[EL_SIB_KEY] = 1;
+      net_scan();
+      want_from_model();
+      want_sib[EL_SIB_KEY] = 1;
+      want_key = 256'(m.key);
+      net_scan();
+      if (!m.unlocked) err("model not unlocked after the right key");
+      want_from_model();
+      want_sib[EL_SIB_KEY] = 0;
+      want_sib[EL_SIB_MON] = mon_o;
+      want_sib[EL_SIB_OFS] = ofs_o;
+      want_sib[EL_SIB_DLY] = dly_o;
+      net_scan();
+    endtask
+
+    task idle_tck(int n);
+      tck_n_cycles(0, n);
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,28 @@
+# oxbow_ijtag tests
+
+Written from `doc/oxbow_ijtag.rst` (and, for the monitor tests,
+`doc/oxbow_monitor.rst`); no expected value is read from the design.
+
+- `top/oxbow_ijtag_tb_pkg.sv`: the network model (`ijtag_model`) and the JTAG
+  driver (`tb_drv`). The model is stepped at every TCK rising edge with TMS,
+  TDI and the instrument pins; it tracks the TAP state and IR, every SIB,
+  the lock, fail count and lockout, every TDR update stage, the crossings'
+  settle windows, the arbiter (while the engine is idle) and the bridge (with
+  its own memory of the bench's slave), and predicts TDO and TDO_EN with a
+  care bit for every edge. Capture fields that depend on clk_i timing are
+  predicted exactly once the bounds of section 9.3 have passed, and are
+  don't-care before (section 16).
+- `top/tb_top.sv`: `oxbow_ijtag` (TAP top), a second network
+  (`oxbow_ijtag_net`) driven through its client scan port from the model's TAP
+  state, the Avalon-MM slave model `top/oxbow_ijtag_tb_avs.sv`, a real
+  `oxbow_monitor` and the C plant model of `tests/oxbow_monitor/model`
+  (through `top/build.args`), clk_i-side checkers (one channel at most,
+  break-before-make, engine drive registered while the engine owns, no torn
+  word at the macros, bus transaction log) and a watchdog. Tests are in
+  `top/tests_*.svh`, chosen by `+test=<name>`; `+noassert` turns the
+  design's own assertions off (used to show that the bench's checks alone
+  catch a planted fault).
+- `unit/tap`, `unit/xfer`: unit benches of the TAP and of the toggle crossing.
+
+Lists: `tests/cases/oxbow_ijtag/{top,unit,configs,known_fail}.list`.
+Run: `bash tests/run_tests.sh oxbow_ijtag`.
