@@ -4,7 +4,7 @@ oxbow-monitor block specification
 
 :Block: ``oxbow_monitor``
 :Clock: one clock, ``clk_i``, 50 MHz (20 ns), IHP SG13G2
-:Version: 1.0 (ID register ``0x4F58_0100``)
+:Version: release 1.0 (ID register ``0x4F58_0100``); its measured figures are in section 13
 
 .. contents::
    :depth: 2
@@ -935,3 +935,41 @@ every delay status; each filter setting; sync early, sync missing, sync at
 the deadline edge; FIFO full, drop, flagged record; HOLD deferring a
 transfer; a write at the transfer edge; spare request rise and clear; reset
 during a search.
+
+13. Release 1.0
+===============
+
+Release 1.0 has every feature of this specification. Its figures, measured on
+the repository's tests with the seeds of ``tests/cases/oxbow_monitor/``, each
+with the make target that measured it (targets are the requirements'):
+
+====================== ======================== ==========================================
+requirement            target                   measured (make target)
+====================== ======================== ==========================================
+offset search exact    every record equal to    ``make test`` search_exact: 2,080
+                       the model                searches, 0 errors; also 0 at the small,
+                                                max, min and odd configurations
+search with noise      >= 99 % of 10,000 within ``make test`` search_noise: 10,015 of
+(0.5 LSB, 5 samples)   one code                 10,016 (0.9999), the miss printed
+slot timing            0 cycles of variation    ``make test`` timing_soak: 20,033
+                       over 20,000 slots        strobes, largest variation 0
+delay codes            all 256 codes            ``make test`` delay_codes: 256 of 256
+recalibration          spare_req_o in the       ``make test`` recal_drift: frames 18
+                       predicted frame          and 22, as predicted
+throttled results      in order, drop flag      ``make test`` results_throttled: 102
+                       after every drop         drops, 0 mismatches
+coverage               90 % lines and branches  ``make coverage``: 100 % lines (120),
+                                                100 % branches (110), 33 cover points
+formal                 slot length, one         ``make formal``: 13 tasks pass at the
+                       channel connected        default and small configurations
+mutants                30 faults caught         ``make mutants``: 29 killed, 1 waived
+                                                (equivalent, not proved), 0 survived
+layout                 routed, no DRC, no       ``make pnr``: 0 unrouted, 0 DRC;
+                       negative slack, both     setup +10.603 / +12.576 ns, hold
+                       corners                  +0.332 / +0.073 ns (slow / fast)
+gate level             one top test, reset      ``make gl-test``: reset from X and three
+                       from X                   top tests pass on the synthesized and
+                                                the routed netlist
+====================== ======================== ==========================================
+
+The known issues of the release are listed in the repository's README.
