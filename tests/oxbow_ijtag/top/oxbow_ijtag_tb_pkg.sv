@@ -889,6 +889,11 @@ package oxbow_ijtag_tb_pkg;
     realtime t_upd_ir = 0;
     int cov_trans[16][2];
     int pause_pct = 0;
+    // Deterministic Pause-DR visits: right after Capture-DR, and after the
+    // listed Shift-DR bits (index in the scan), pause_len cycles each
+    bit pause_after_capture = 0;
+    int pause_bits[$];
+    int pause_len = 3;
     int stop_lo_bit = -1;  // Shift-DR bit before which TCK stops low
     int stop_hi_bit = -1;  // Shift-DR bit after whose rising edge TCK stops high
     longint stop_ps = 0;
@@ -905,6 +910,8 @@ package oxbow_ijtag_tb_pkg;
     bit in_path[int];
     bit [255:0] got_el[int];
     bit got_mon[$];
+    bit last_din[$];  // TDI and TDO streams of the last network scan
+    bit last_dout[$];
     int last_len;
     int len_checked = 0;
     int len_min = 100000, len_max = 0;
@@ -1028,11 +1035,22 @@ package oxbow_ijtag_tb_pkg;
       if (din.size() == 0) begin
         tck_n_cycles(1, 1);  // Capture-DR -> Exit1-DR
       end else begin
+        if (pause_after_capture) begin
+          tck_n_cycles(1, 1);  // Capture-DR -> Exit1-DR
+          tck_n_cycles(0, pause_len);  // Pause-DR
+          tck_n_cycles(1, 1);  // Exit2-DR
+        end
         tck_n_cycles(0, 1);  // -> Shift-DR
         foreach (din[i]) begin
           bit last;
           last = (i == din.size() - 1);
-          if (!last && pause_pct > 0 && int'($urandom_range(99)) < pause_pct) begin
+          if (!last && (i inside {pause_bits})) begin
+            tck_cycle(1, din[i], bit_out);  // -> Exit1-DR
+            dout.push_back(bit_out);
+            tck_n_cycles(0, pause_len);  // Pause-DR
+            tck_n_cycles(1, 1);  // Exit2-DR
+            tck_n_cycles(0, 1);  // -> Shift-DR
+          end else if (!last && pause_pct > 0 && int'($urandom_range(99)) < pause_pct) begin
             tck_cycle(1, din[i], bit_out);  // -> Exit1-DR
             dout.push_back(bit_out);
             tck_n_cycles(0, 1 + int'($urandom_range(3)));  // Pause-DR
@@ -1132,8 +1150,10 @@ package oxbow_ijtag_tb_pkg;
         else for (int b = 0; b < lens[i]; b++) din.push_back(w[b]);
       end
       dr_scan(din, dout, idle_after);
+      last_din  = din;
+      last_dout = dout;
       // path length measured by the marker
-      measured = -1;
+      measured  = -1;
       for (int d = 0; d + FLUSH_W <= dout.size() && measured < 0; d++) begin
         bit hit;
         if (d < len - 8) continue;

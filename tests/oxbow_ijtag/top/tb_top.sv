@@ -753,6 +753,9 @@ module tb_top #(
       "ownership": t_ownership();
       "ofs_search": t_ofs_search();
       "dly_codes": t_dly_codes();
+      "engine_conflict": t_engine_conflict();
+      "mon_before_snapshot": t_mon_before_snapshot();
+      "mon_pause": t_mon_pause();
       default: err({"unknown test ", test_name});
     endcase
     drv.n_err += u_avs.errors + u_avs2.errors;

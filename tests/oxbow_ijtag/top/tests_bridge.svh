@@ -46,7 +46,7 @@ task automatic t_bridge_slave();
   count = 0;
   tc = 2.0 * clk_half_ps / 1000.0;
   for (int i = 0; i < 270; i++) begin
-    bit [1:0] cmd;
+    bit [ 1:0] cmd;
     bit [15:0] addr;
     bit [31:0] wdata, exp_rdata;
     bit [3:0] be;
@@ -81,11 +81,19 @@ task automatic t_bridge_slave();
       cyc = (bus_t_done - t_issue) / 1000.0 / tc;
       // requirement: 12 T_c plus the slave's latency; specification 10.2: 6 T_c
       if (cyc > 12 + u_avs.last_wait + u_avs.last_lat)
-        err($sformatf("completion %0.2f T_c after Update-DR > 12 + W %0d + R %0d", cyc,
-                      u_avs.last_wait, u_avs.last_lat));
+        err($sformatf(
+            "completion %0.2f T_c after Update-DR > 12 + W %0d + R %0d",
+            cyc,
+            u_avs.last_wait,
+            u_avs.last_lat
+            ));
       if (cyc > 6 + u_avs.last_wait + u_avs.last_lat)
-        err($sformatf("completion %0.2f T_c after Update-DR > 6 + W %0d + R %0d (spec 10.2)", cyc,
-                      u_avs.last_wait, u_avs.last_lat));
+        err($sformatf(
+            "completion %0.2f T_c after Update-DR > 6 + W %0d + R %0d (spec 10.2)",
+            cyc,
+            u_avs.last_wait,
+            u_avs.last_lat
+            ));
       if (cyc - u_avs.last_wait - u_avs.last_lat > worst_cycles)
         worst_cycles = cyc - u_avs.last_wait - u_avs.last_lat;
       check_eq("slave saw the address", u_avs.last_addr, CSR_AW'(addr));
@@ -95,8 +103,8 @@ task automatic t_bridge_slave();
     end else begin
       n_to++;
       wait_clk(BRIDGE_TIMEOUT + 20);
-      if (kind == 1) check_eq("timeout edge S + BRIDGE_TIMEOUT", bus_f_edge - bus_s_edge,
-                              BRIDGE_TIMEOUT);
+      if (kind == 1)
+        check_eq("timeout edge S + BRIDGE_TIMEOUT", bus_f_edge - bus_s_edge, BRIDGE_TIMEOUT);
       check_eq("bus idle after the timeout", avm_read || avm_write, 0);
     end
     n_tx++;
@@ -113,8 +121,9 @@ task automatic t_bridge_slave();
   end
   u_avs.stuck_wait = 0;
   u_avs.no_rdv = 0;
-  $display("bridge_slave: %0d transactions (%0d timeouts), count wrapped, worst completion %0.2f T_c + W + R after Update-DR",
-           n_tx, n_to, worst_cycles);
+  $display(
+      "bridge_slave: %0d transactions (%0d timeouts), count wrapped, worst completion %0.2f T_c + W + R after Update-DR",
+      n_tx, n_to, worst_cycles);
 endtask
 
 // ------------------------------------------------------ update in flight ----
@@ -257,8 +266,8 @@ endtask
 task automatic t_clock_ratio();
   real ratios[$];
   int n_upd, n_br;
-  n_upd = 0;
-  n_br = 0;
+  n_upd  = 0;
+  n_br   = 0;
   ratios = '{0.1, 3.0, 1.0, 0.25, 2.5, 0.5, 1.7};
   for (int i = 0; i < 5; i++) ratios.push_back(0.1 + 2.9 * ($urandom_range(1000) / 1000.0));
   u_avs.wait_max = 3;
@@ -277,8 +286,8 @@ task automatic t_clock_ratio();
     $display("clock_ratio: TCK/clk_i = %0.3f", ratios[r]);
     for (int i = 0; i < 6; i++) begin
       want_from_model();
-      drv.want_ofs[21:0] = ofs_word(1, $urandom, $urandom_range(NUM_CH - 1), $urandom, $urandom,
-                                $urandom);
+      drv.want_ofs[21:0] =
+          ofs_word(1, $urandom, $urandom_range(NUM_CH - 1), $urandom, $urandom, $urandom);
       for (int k = 0; k < NUM_CH; k++) drv.want_dly[k] = 18'($urandom);
       if (m.br_settled()) begin
         drv.want_br = {$urandom, $urandom, $urandom, $urandom};
@@ -331,9 +340,9 @@ task automatic t_tck_stop();
   // 2. the engine keeps driving the macros while TCK is stopped
   for (int i = 0; i < 200; i++) begin
     @(negedge clk);
-    tb_eng_sw = NUM_CH'(1) << $urandom_range(NUM_CH - 1);
+    tb_eng_sw   = NUM_CH'(1) << $urandom_range(NUM_CH - 1);
     tb_eng_beta = DAC_BITS'($urandom);
-    tb_eng_sm = 3'($urandom);
+    tb_eng_sm   = 3'($urandom);
   end
   tb_eng_sw = '0;
   wait_clk(4);
@@ -341,7 +350,7 @@ task automatic t_tck_stop();
   // while an ofs update and a bridge write cross
   want_from_model();
   drv.want_ofs[21:0] = ofs_word(1, 0, 0, 0, 0, 0);
-  drv.want_br[53:0] = {16'h0009, $urandom, 4'hF, 2'b10};
+  drv.want_br[53:0]  = {16'h0009, $urandom, 4'hF, 2'b10};
   net_scan(0);
   drv.stop_lo_bit = m.path_len() / 3;
   drv.stop_hi_bit = m.path_len() / 2;
@@ -370,7 +379,8 @@ task automatic t_tck_stop();
   check_eq("ofs pending after clk_i restarted", drv.got_el[EL_OFS][22], 0);
   for (int i = 0; i < 50 && !net_owns; i++) wait_clk(10);
   check_macros_net("after clk_i restart");
-  $display("tck_stop: TCK stopped low and high during bus traffic and mid-scan; clk_i stopped during 20 scans");
+  $display(
+      "tck_stop: TCK stopped low and high during bus traffic and mid-scan; clk_i stopped during 20 scans");
 endtask
 
 // ---------------------------------------------------------------- resets ----

@@ -1,7 +1,8 @@
 // Tests with a real oxbow_monitor (its registers, doc/oxbow_monitor.rst
 // section 9) and its C plant model (offset search 5.1, delay readout 6):
 // the bridge, ownership, an offset SAR search run through ofs_tdr scans and
-// the 256 delay codes through dly_tdr. Included in tb_top.
+// the 256 delay codes through dly_tdr; and the engine_conflict case with the
+// engine's drive from the bench. Included in tb_top.
 
 localparam int A_ID = 'h00, A_PARAM0 = 'h01, A_PARAM1 = 'h02, A_PARAM2 = 'h03, A_CTRL = 'h04;
 localparam int A_FRAME_PERIOD = 'h05, A_CH_EN = 'h06, A_RECAL_EN = 'h07, A_TRIM_LIMIT = 'h08;
@@ -10,11 +11,12 @@ localparam int A_IRQ_EN = 'h0D, A_LIVE = 'h0E, A_FRAME_NUM = 'h0F, A_DROP_CNT = 
 localparam int A_SPARE = 'h11, A_PARAM3 = 'h12, A_TRIM0 = 'h20;
 
 real mon_worst_cyc = 0;
-int mon_n_tx = 0;
+int  mon_n_tx = 0;
 
 // One register access through the bridge, with the completion measured
-task automatic mon_access(bit wr, int addr, bit [31:0] wdata, bit [3:0] be, output bit [31:0] rdata);
-  int nb;
+task automatic mon_access(bit wr, int addr, bit [31:0] wdata, bit [3:0] be,
+                          output bit [31:0] rdata);
+  int  nb;
   real cyc;
   nb = bus_done;
   br_issue(wr ? 2'b10 : 2'b01, 16'(addr), wdata, be);
@@ -109,7 +111,7 @@ task automatic t_bridge_monitor();
     mon_write(A_CH_EN, value);
     mon_expect("CH_EN written", A_CH_EN, value);
     shadow = value;
-    value = $urandom;
+    value  = $urandom;
     mon_write(A_CH_EN, value, 4'b0101);
     mon_expect("CH_EN byte lanes 0 and 2", A_CH_EN, lanes(shadow, value, 4'b0101));
     value = $urandom;
@@ -216,6 +218,145 @@ task automatic t_ownership();
            own_changes, eng_while_net);
 endtask
 
+// ------------------------------------------------------ engine_conflict ----
+// The engine's delay-monitor enables alone (switches open) close the engine's
+// drive (section 11: eng_open needs eng_sw_i = 0 and eng_dm_en_i = 0). The
+// engine-side inputs come from the bench, so every edge of them is known: no
+// grant while the engine's enables are on, no release while they are on, and
+// an enable under network ownership sets the sticky conflict while the macros
+// keep the network's values. Both networks (TAP top and client port) see the
+// same engine inputs and scans.
+bit ec_watch = 0;
+int ec_owned_edges = 0;
+always @(posedge clk) begin
+  #1;
+  if (ec_watch && (net_owns || n2_owns)) ec_owned_edges++;
+end
+
+function automatic bit [NUM_CH-1:0] rand_dm_en();
+  bit [NUM_CH-1:0] value;
+  value = NUM_CH'($urandom);
+  if (value == '0) value[$urandom_range(NUM_CH-1)] = 1'b1;
+  return value;
+endfunction
+
+// Engine inputs change after a falling edge of clk_i
+task automatic engine_drive(bit [NUM_CH-1:0] dm_en_v, bit random_dac);
+  @(negedge clk);
+  tb_eng_sw = '0;
+  tb_eng_dm_en = dm_en_v;
+  if (random_dac) begin
+    tb_eng_beta = DAC_BITS'($urandom);
+    tb_eng_sign = 1'($urandom);
+    tb_eng_sm   = 3'($urandom);
+  end
+endtask
+
+task automatic dly_write(int k, bit en);
+  want_from_model();
+  drv.want_dly[k] = 18'({$urandom} & ~32'h1) | 18'(en);
+  net_scan();
+  note_sent();
+endtask
+
+task automatic check_owns(string where, bit exp);
+  check_eq({where, ": net_owns_o"}, net_owns, exp);
+  check_eq({where, ": client-port network net_owns_o"}, n2_owns, exp);
+endtask
+
+task automatic t_engine_conflict();
+  bit granted, conflict, conflict_exp;
+  int k_net, n_rounds;
+  m.eng_idle = 0;  // granted and conflict are checked here, not by the model
+  full_reset();
+  torn_chk = 1;
+  drv.net2_chk = 1;
+  enter_ijtag();
+  unlock_and_open(0, 1, 1);
+  k_net = $urandom_range(NUM_CH - 1);
+  want_from_model();
+  drv.want_sib[EL_SIB_CH0+k_net] = 1;
+  net_scan();
+  conflict_exp = 0;
+  n_rounds = 4;
+  for (int round = 0; round < n_rounds; round++) begin
+    string r;
+    r = $sformatf("round %0d", round);
+    // 1. the engine drives delay enables only; the network requests with its
+    // own drive open: never granted while the engine's enables are on
+    engine_drive(rand_dm_en(), 1);
+    wait_clk(2);
+    check_owns({r, ": engine owns"}, 0);
+    check_eq({r, ": dm_en_o is the engine's"}, dm_en, tb_eng_dm_en);
+    ec_owned_edges = 0;
+    ec_watch = 1;
+    ofs_write(ofs_word(1, 0, 0, 0, 0, 0));
+    settle();
+    for (int i = 0; i < 100; i++) engine_drive(rand_dm_en(), 1);
+    settle();
+    read_ofs_status(granted, conflict);
+    ec_watch = 0;
+    check_eq({r, ": clk_i edges owned by a network while the engine's enables were on"},
+             ec_owned_edges, 0);
+    check_eq({r, ": ofs_tdr granted while the engine's enables are on"}, granted, 0);
+    check_eq({r, ": ofs_tdr conflict while the engine owns"}, conflict, conflict_exp);
+    // 2. the engine's enables fall: the grant is taken at that edge
+    engine_drive('0, 0);
+    @(posedge clk);
+    #1;
+    check_owns({r, ": granted at the first edge with both drives open"}, 1);
+    check_eq({r, ": macros open after the grant: sw_o"}, sw, 0);
+    check_eq({r, ": macros open after the grant: dm_en_o"}, dm_en, 0);
+    settle();
+    read_ofs_status(granted, conflict);
+    check_eq({r, ": ofs_tdr granted"}, granted, 1);
+    check_eq({r, ": conflict cleared by the grant"}, conflict, 0);
+    // 3. the network enables its channel's monitor; the engine starts a delay
+    // enable: blocked at the macros, conflict set
+    dly_write(k_net, 1);
+    settle();
+    check_macros_net({r, ": network's delay enable"});
+    engine_drive(rand_dm_en(), 1);
+    wait_clk(3);
+    check_macros_net({r, ": engine enable while the network owns"});
+    for (int i = 0; i < 50; i++) engine_drive(rand_dm_en(), 1);
+    settle();
+    read_ofs_status(granted, conflict);
+    check_eq({r, ": ofs_tdr granted with the engine blocked"}, granted, 1);
+    check_eq({r, ": conflict set by the engine's delay enable"}, conflict, 1);
+    // 4. release requested while the engine's enables are on: not taken
+    dly_write(k_net, 0);
+    ofs_write(ofs_word(0, 0, 0, 0, 0, 0));
+    settle();
+    wait_clk(50);
+    check_owns({r, ": no release while the engine's enables are on"}, 1);
+    check_macros_net({r, ": network's open drive, engine still blocked"});
+    // 5. the engine's enables fall: released at that edge; conflict sticky
+    engine_drive('0, 0);
+    @(posedge clk);
+    #1;
+    check_owns({r, ": released at the first edge with both drives open"}, 0);
+    settle();
+    read_ofs_status(granted, conflict);
+    check_eq({r, ": ofs_tdr granted after the release"}, granted, 0);
+    check_eq({r, ": conflict kept until the next grant"}, conflict, 1);
+    conflict_exp = 1;
+  end
+  // a grant with the engine open clears the conflict; then release
+  ofs_write(ofs_word(1, 0, 0, 0, 0, 0));
+  settle();
+  check_owns("final grant", 1);
+  read_ofs_status(granted, conflict);
+  check_eq("final grant: granted", granted, 1);
+  check_eq("final grant: conflict cleared", conflict, 0);
+  ofs_write(ofs_word(0, 0, 0, 0, 0, 0));
+  settle();
+  check_owns("final release", 0);
+  $display(
+      "engine_conflict: %0d rounds of delay-enable-only engine drive: no grant, no release while on, conflict set under network ownership",
+      n_rounds);
+endtask
+
 // ---------------------------------------------------- SAR through scans ----
 task automatic ofs_step(int ch, int trial, bit s, int setting, output bit decision);
   ofs_write(ofs_word(1, 1, ch, trial, s, setting), 12);
@@ -232,14 +373,14 @@ task automatic t_ofs_search();
   unlock_and_open(0, 1, 0);
   take_ownership();
   n_offsets = 60;
-  n_match = 0;
+  n_match   = 0;
   for (int n = 0; n < n_offsets; n++) begin
     real mag, offset;
     int ch, expect_packed, found_setting, found_sign, found_code;
     bit found;
     // log-uniform over 210 uV .. 70 mV, both signs (oxbow_monitor 5.4)
-    mag = $exp($ln(210.0) + ($ln(70000.0) - $ln(210.0)) * (n + ($urandom_range(999) / 1000.0)) /
-               n_offsets);
+    mag = $exp($ln(210.0) +
+               ($ln(70000.0) - $ln(210.0)) * (n + ($urandom_range(999) / 1000.0)) / n_offsets);
     offset = $urandom_range(1) ? mag : -mag;
     ch = $urandom_range(NUM_CH - 1);
     oxm_plant_set_offset(ch, offset);
@@ -275,7 +416,14 @@ task automatic t_ofs_search();
     else
       err($sformatf(
           "offset %0.1f uV ch %0d: scans found=%0d setting %0d S %0d beta %0d, plant model 0x%0h",
-          offset, ch, found, found_setting, found_sign, found_code, expect_packed));
+          offset,
+          ch,
+          found,
+          found_setting,
+          found_sign,
+          found_code,
+          expect_packed
+          ));
     ofs_write(ofs_word(1, 0, 0, 0, 0, 0));
   end
   $display("ofs_search: %0d of %0d offsets (210 uV .. 70 mV, both signs) match the plant model",
@@ -316,7 +464,8 @@ task automatic t_dly_codes();
     // finish gone after the enable fell: the code field reads 0
     want_from_model();
     net_scan();
-    check_eq($sformatf("code %0d: code field 0 without finish", code), drv.got_el[EL_DLY0+k][17:3], 0);
+    check_eq($sformatf("code %0d: code field 0 without finish", code), drv.got_el[EL_DLY0+k][17:3],
+             0);
   end
   $display("dly_codes: %0d of %0d codes read through dly_tdr", n_ok, 1 << TDC_TAPS);
 endtask

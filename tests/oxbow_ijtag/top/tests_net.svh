@@ -67,8 +67,9 @@ task automatic t_sib_random();
     end
   end
   drv.pause_pct = 0;
-  $display("sib_random: %0d scans, %0d path lengths checked by flush (min %0d, max %0d, %0d distinct)",
-           n_scans, drv.len_checked, drv.len_min, drv.len_max, drv.lens_seen.size());
+  $display(
+      "sib_random: %0d scans, %0d path lengths checked by flush (min %0d, max %0d, %0d distinct)",
+      n_scans, drv.len_checked, drv.len_min, drv.len_max, drv.lens_seen.size());
   $display("sib_random: %0d wrong keys, %0d lockouts, %0d trst, %0d TCK edges, model updates %0d",
            n_bad_key, n_lockout, n_trst, m.tck_n, m.updates);
   if (drv.len_checked < 1000) err("fewer than 1,000 scans checked");
@@ -92,7 +93,7 @@ task automatic t_net_client();
   u_avs2.lat_max = 3;
   m.br_lat_c = 8;
   full_reset();
-  drv.chk_en = 0;
+  drv.chk_en   = 0;
   drv.net2_chk = 1;
   random_pins();
   random_trims();
@@ -198,8 +199,180 @@ task automatic t_tdr_values();
   open_all();
   settle();
   check_reset_values("after TRST_N");
-  $display("tdr_values: %0d rounds of update/capture in ofs, %0d dly, bridge and mon TDRs",
-           rounds, NUM_CH);
+  $display("tdr_values: %0d rounds of update/capture in ofs, %0d dly, bridge and mon TDRs", rounds,
+           NUM_CH);
+endtask
+
+// -------------------------------------------------------------- mon_tdr ----
+// Trims and spares with every entry nonzero, so an entry read as 0 is a
+// finding and not a coincidence
+task automatic nonzero_trims();
+  random_trims();
+  for (int k = 0; k < NUM_CH; k++) if (tb_trim[k] == '0 && !tb_spare[k]) tb_trim[k][0] = 1'b1;
+endtask
+
+// Entry k of mon_tdr as section 8.3 lays it out, from the bench's own trims
+function automatic bit [15:0] mon_entry_spec(int k);
+  return {2'b00, tb_spare[k], tb_trim[k][DAC_BITS], 12'(tb_trim[k][DAC_BITS-1:0])};
+endfunction
+
+// mon_tdr as captured by the last scan: the valid bit and every entry; with
+// snap = 0 (no snapshot since reset) every bit reads 0 (section 8.3)
+task automatic check_mon(string where, bit snap);
+  check_eq({where, ": mon_tdr length"}, drv.got_mon.size(), 1 + 16 * NUM_CH);
+  if (drv.got_mon.size() != 1 + 16 * NUM_CH) return;
+  check_eq({where, ": mon_tdr valid"}, drv.got_mon[0], snap);
+  for (int k = 0; k < NUM_CH; k++) begin
+    bit [15:0] entry;
+    for (int b = 0; b < 16; b++) entry[b] = drv.got_mon[1+16*k+b];
+    check_eq($sformatf("%s: mon_tdr entry %0d", where, k), entry, snap ? mon_entry_spec(k) : 16'h0);
+  end
+endtask
+
+// Resets asserted with both clocks running (every flop of both domains takes
+// them, whatever the synchronizers' initial state), then clk_i held from
+// before the release: the clk_i ends stay in reset and no snapshot can
+// arrive. TMS = 1 under TRST_N, 0 under rst_ni alone (the TAP keeps its state)
+task automatic reset_clk_held(bit trst_v, bit rst_v, bit power_on);
+  clk_run = 1;
+  if (trst_v) set_trst(0);
+  if (rst_v) set_rst(0);
+  drv.chk_en = !power_on;  // the power-on TDO flops take the reset at the edges
+  tck_n_cycles(trst_v, 3);
+  drv.chk_en = 1;
+  repeat (3) @(posedge clk);
+  clk_run = 0;
+  #(3ns);
+  if (trst_v) set_trst(1);
+  if (rst_v) set_rst(1);
+  tck_n_cycles(trst_v, 3);
+  if (trst_v) tlr();
+endtask
+
+// A capture of mon_tdr after a reset and before the first snapshot (clk_i
+// held after the release): valid and every entry read 0 although the trims
+// are nonzero (section 8.3). Then clk_i runs and the snapshot shows. Three
+// resets: power-on, rst_ni alone (SIBs and key kept), TRST_N.
+task automatic t_mon_before_snapshot();
+  nonzero_trims();
+  reset_clk_held(1, 1, 1);
+  enter_ijtag();
+  unlock_and_open(1, 0, 0);
+  for (int scan = 0; scan < 3; scan++) begin
+    want_from_model();
+    net_scan(2 + 20 * scan);
+    check_mon($sformatf("power-on, clk_i held, capture %0d", scan), 0);
+  end
+  clk_run = 1;
+  settle();
+  want_from_model();
+  net_scan();
+  check_mon("clk_i running after power-on", 1);
+  nonzero_trims();
+  wait_clk(4);
+  reset_clk_held(0, 1, 0);
+  want_from_model();
+  net_scan();
+  check_eq("rst_ni kept SIB_mon open: path", drv.last_len, 4 + 99 + 16 * NUM_CH);
+  check_mon("after rst_ni, clk_i held", 0);
+  clk_run = 1;
+  settle();
+  want_from_model();
+  net_scan();
+  check_mon("clk_i running after rst_ni", 1);
+  nonzero_trims();
+  wait_clk(4);
+  reset_clk_held(1, 0, 0);
+  enter_ijtag();
+  unlock_and_open(1, 0, 0);
+  want_from_model();
+  net_scan();
+  check_mon("after TRST_N, clk_i held", 0);
+  clk_run = 1;
+  settle();
+  want_from_model();
+  net_scan();
+  check_mon("clk_i running after TRST_N", 1);
+  $display(
+      "mon_before_snapshot: mon_tdr read all 0 before the first snapshot after power-on, rst_ni and TRST_N");
+endtask
+
+// Every bit of the last scan against the path the test set up (section 6.2:
+// SIB_mon alone open, bridge idle since reset so its 98 captured bits are 0):
+// SIB_dly, SIB_ofs, mon_tdr, bridge, SIB_mon, SIB_key, then the scan's own
+// TDI bits in order
+task automatic check_mon_stream(string where);
+  bit exp[$];
+  int n_bad;
+  exp.push_back(0);  // SIB_dly
+  exp.push_back(0);  // SIB_ofs
+  exp.push_back(1);  // mon_tdr valid
+  for (int k = 0; k < NUM_CH; k++) begin
+    bit [15:0] entry;
+    entry = mon_entry_spec(k);
+    for (int b = 0; b < 16; b++) exp.push_back(entry[b]);
+  end
+  repeat (BR_W) exp.push_back(0);
+  exp.push_back(1);  // SIB_mon
+  exp.push_back(0);  // SIB_key
+  foreach (drv.last_din[i]) exp.push_back(drv.last_din[i]);
+  check_eq({where, ": scan length"}, drv.last_dout.size(), drv.last_din.size());
+  n_bad = 0;
+  foreach (drv.last_dout[i]) begin
+    if (drv.last_dout[i] != exp[i]) begin
+      if (n_bad < 4)
+        err($sformatf("%s: TDO bit %0d is %0d, expected %0d", where, i, drv.last_dout[i], exp[i]));
+      n_bad++;
+    end
+  end
+  check_eq({where, ": TDO bits that differ"}, n_bad, 0);
+endtask
+
+// Scans through mon_tdr with Pause-DR right after Capture-DR and in the
+// middle of the shift: the read-only shift stage holds in Exit1-DR, Pause-DR
+// and Exit2-DR like every register (sections 5.1 and 6.1), so every bit after
+// a pause is the captured one or the one shifted in
+task automatic t_mon_pause();
+  int len, n_scans;
+  full_reset();
+  nonzero_trims();
+  enter_ijtag();
+  unlock_and_open(1, 0, 0);
+  len = 4 + 99 + 16 * NUM_CH;
+  n_scans = 0;
+  for (int variant = 0; variant < 24; variant++) begin
+    nonzero_trims();
+    settle();
+    drv.pause_bits.delete();
+    drv.pause_len = 1 + variant % 4;
+    case (variant)
+      0: drv.pause_after_capture = 1;
+      1: begin  // mid-shift, inside the captured mon_tdr bits
+        drv.pause_after_capture = 0;
+        drv.pause_bits.push_back(2 + $urandom_range(16 * NUM_CH - 2));
+      end
+      2: begin
+        drv.pause_after_capture = 1;
+        drv.pause_bits.push_back(2 + $urandom_range(8 * NUM_CH));
+        drv.pause_bits.push_back(3 + 8 * NUM_CH + $urandom_range(8 * NUM_CH - 2));
+      end
+      default: begin  // anywhere, the flush marker inside mon_tdr included
+        drv.pause_after_capture = 1'($urandom);
+        repeat (1 + $urandom_range(3)) drv.pause_bits.push_back($urandom_range(len + 20));
+        drv.pause_len = 1 + $urandom_range(6);
+      end
+    endcase
+    want_from_model();
+    net_scan();
+    n_scans++;
+    check_mon($sformatf("pause variant %0d", variant), 1);
+    check_mon_stream($sformatf("pause variant %0d", variant));
+  end
+  drv.pause_after_capture = 0;
+  drv.pause_bits.delete();
+  $display(
+      "mon_pause: %0d scans of %0d bits through mon_tdr with Pause-DR after Capture-DR and mid-shift",
+      n_scans, len);
 endtask
 
 // ----------------------------------------------------------------- keys ----

@@ -84,11 +84,11 @@ task automatic t_tap_states();
   // every state left with both TMS values
   missing = 0;
   for (int s = 0; s < 16; s++)
-  for (int b = 0; b < 2; b++)
-  if (drv.cov_trans[s][b] == 0) begin
-    missing++;
-    err($sformatf("transition from %s with TMS=%0d never taken", tap_name(s), b));
-  end
+    for (int b = 0; b < 2; b++)
+      if (drv.cov_trans[s][b] == 0) begin
+        missing++;
+        err($sformatf("transition from %s with TMS=%0d never taken", tap_name(s), b));
+      end
   $display("tap_states: 32 of 32 transitions taken (%0d missing), %0d TCK edges", missing, m.tck_n);
 endtask
 
