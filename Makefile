@@ -16,7 +16,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 
 # Sources Verible must find formatted: the RTL and every SystemVerilog bench and harness.
 FORMAT_FILES = $(sort $(foreach b,$(BLOCKS),$(shell cat rtl/$(b).f)) rtl/common/oxbow_assert.svh \
-  $(foreach b,$(BLOCKS),$(shell find tests/$(b) formal/$(b) -name '*.sv' 2>/dev/null)))
+  $(foreach b,$(BLOCKS),$(shell find tests/$(b) formal/$(b) -name '*.sv' -o -name '*.svh' 2>/dev/null)))
 
 .PHONY: all lint lint-verilator lint-slang lint-format format elab test run-test clean
 
