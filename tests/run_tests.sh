@@ -31,26 +31,24 @@ config_args() {
 # (@ROOT@ stands for the repository root, since the C compiler runs in the build folder)
 extra_args() { [ -f "$1/build.args" ] && grep -v '^\s*#' "$1/build.args" | sed "s#@ROOT@#$PWD#g" | tr '\n' ' '; }
 
-declare -a RUN_NAMES RUN_CMDS BUILD_FAILED
-declare -A BUILT
-# build <key> <bench dir> <top module> <config>: one binary per bench and configuration
+declare -a RUN_NAMES RUN_CMDS RUN_KEYS BUILD_FAILED
+declare -A BUILD_SPEC
+# build <key> <bench dir> <top module> <config>: one binary per bench and configuration;
+# writes $BUILD/logs/build_<key>.rc (0 = built or up to date)
 build() {
-  local key=$1 dir=$2 top=$3 cfg=$4 bdir="$BUILD/$1" gargs
-  [ -n "${BUILT[$key]:-}" ] && return "${BUILT[$key]}"
+  local key=$1 dir=$2 top=$3 cfg=$4 bdir="$BUILD/$1" gargs rc=0
   if ! gargs=$(config_args "$cfg"); then
-    echo "unknown configuration '$cfg'" >"$BUILD/logs/build_$key.log"; BUILT[$key]=1; BUILD_FAILED+=("$key"); return 1
+    echo "unknown configuration '$cfg'" >"$BUILD/logs/build_$key.log"; echo 1 >"$BUILD/logs/build_$key.rc"; return
   fi
   if [ ! -x "$bdir/V$top" ] || [ -n "$(find rtl "$TB" "$CASES/configs.list" tests/oxbow_monitor/model -newer "$bdir/V$top" -type f 2>/dev/null | head -1)" ]; then
     echo "build $key"
     local csrc; csrc=$(ls "$dir"/*.c "$dir"/*.cpp 2>/dev/null)
     # shellcheck disable=SC2046,SC2086
-    if ! $VERILATOR "${VFLAGS[@]}" -j "$JOBS" -f "rtl/$BLOCK.f" $gargs $(extra_args "$dir") \
-         $(ls "$(dirname "$dir")"/common/*.sv 2>/dev/null) "$dir"/*.sv $csrc -CFLAGS "-I$PWD/$dir" \
-         --top-module "$top" -Mdir "$bdir" >"$BUILD/logs/build_$key.log" 2>&1; then
-      BUILT[$key]=1; BUILD_FAILED+=("$key"); return 1
-    fi
+    $VERILATOR "${VFLAGS[@]}" -j "$BUILD_THREADS" -f "rtl/$BLOCK.f" $gargs $(extra_args "$dir") \
+      $(ls "$(dirname "$dir")"/common/*.sv 2>/dev/null) "$dir"/*.sv $csrc -CFLAGS "-I$PWD/$dir" \
+      --top-module "$top" -Mdir "$bdir" >"$BUILD/logs/build_$key.log" 2>&1 || rc=1
   fi
-  BUILT[$key]=0; return 0
+  echo $rc >"$BUILD/logs/build_$key.rc"
 }
 
 # List lines: '<name> <seed name> <seed> [cfg=<configuration>] [plusargs]'
@@ -64,15 +62,31 @@ for scope in unit top; do
     if [[ "$rest" == cfg=* ]]; then cfg=${rest%% *}; cfg=${cfg#cfg=}; rest=${rest#cfg=$cfg}; fi
     if [ "$scope" = unit ]; then dir=$TB/unit/$name; top=tb_$name; key=unit_${name}_$cfg; plus=""
     else dir=$TB/top; top=tb_top; key=top_$cfg; plus="+test=$name"; fi
-    build "$key" "$dir" "$top" "$cfg" || continue
+    BUILD_SPEC[$key]="$dir $top $cfg"
     tag=${scope}_${name}_${seedname}; [ "$cfg" = default ] || tag=${tag}_$cfg
     RUN_NAMES+=("$tag")
+    RUN_KEYS+=("$key")
     RUN_CMDS+=("$BUILD/$key/V$top $plus +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $rest")
   done <"$CASES/$scope.list"
 done
 
+# Builds side by side, BUILD_JOBS at a time, each with BUILD_THREADS compiler jobs
+BUILD_JOBS=${BUILD_JOBS:-$(( (JOBS + 1) / 2 ))}
+BUILD_THREADS=${BUILD_THREADS:-2}
+for key in "${!BUILD_SPEC[@]}"; do
+  rm -f "$BUILD/logs/build_$key.rc"
+  # shellcheck disable=SC2086
+  build "$key" ${BUILD_SPEC[$key]} &
+  while [ "$(jobs -rp | wc -l)" -ge "$BUILD_JOBS" ]; do wait -n; done
+done
+wait
+for key in "${!BUILD_SPEC[@]}"; do
+  [ "$(cat "$BUILD/logs/build_$key.rc" 2>/dev/null)" = 0 ] || BUILD_FAILED+=("$key")
+done
+
 # Run JOBS at a time; each test's log in build/<block>/logs/<name>.log
 for i in "${!RUN_NAMES[@]}"; do
+  [ "$(cat "$BUILD/logs/build_${RUN_KEYS[$i]}.rc" 2>/dev/null)" = 0 ] || continue
   ( eval "timeout 1200 ${RUN_CMDS[$i]}" >"$BUILD/logs/${RUN_NAMES[$i]}.log" 2>&1
     echo $? >"$BUILD/logs/${RUN_NAMES[$i]}.rc" ) &
   while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
@@ -82,7 +96,9 @@ wait
 known=$(grep -v '^\s*#' "$CASES/known_fail.list" 2>/dev/null | awk 'NF{print $1}')
 pass=0; fail=0; kfail=0
 for b in "${BUILD_FAILED[@]}"; do echo "FAIL build $b (see $BUILD/logs/build_$b.log)"; fail=$((fail+1)); done
-for n in "${RUN_NAMES[@]}"; do
+for i in "${!RUN_NAMES[@]}"; do
+  n=${RUN_NAMES[$i]}
+  [ "$(cat "$BUILD/logs/build_${RUN_KEYS[$i]}.rc" 2>/dev/null)" = 0 ] || continue
   rc=$(cat "$BUILD/logs/$n.rc" 2>/dev/null || echo 99)
   if [ "$rc" = 0 ] && grep -q "TEST PASSED" "$BUILD/logs/$n.log" && ! grep -q "%Error\|TEST FAILED" "$BUILD/logs/$n.log"; then
     echo "PASS $BLOCK $n"; pass=$((pass+1)); continue
