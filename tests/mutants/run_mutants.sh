@@ -117,6 +117,9 @@ job() { # <id>: apply, build and run one mutant
   done
   run "$dir" MAKEFLAGS="${old[*]}" JOBS=1
   verdict "$dir" "${TEST[$id]}" >"$dir/verdict"
+  # Keep the verdict, run.out and the logs; the copy and its binary (about
+  # 200 MB) are not needed again
+  rm -rf "$dir/build/$BLOCK/$key" "$dir/rtl" "$dir/tests"
 }
 
 for id in "${ids[@]}"; do
