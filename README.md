@@ -287,6 +287,6 @@ oxbow_ijtag:
   21 min 26 s on this machine's 8 cores, with two layouts running beside it;
   `make test` (113 tests) is about half of it. A 2-core machine was not
   measured.
-- **Disk.** A CI run needs about 20 GB under `build/` (each mutant's copy is
-  removed after its verdict; the benches' precompiled headers are about
-  170 MB a build).
+- **Disk.** A CI run left 4.5 GB under `build/` (each mutant's copy is
+  removed after its verdict; a bench build with its precompiled headers is
+  about 180 MB).
