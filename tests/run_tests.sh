@@ -40,7 +40,11 @@ build() {
   if ! gargs=$(config_args "$cfg"); then
     echo "unknown configuration '$cfg'" >"$BUILD/logs/build_$key.log"; echo 1 >"$BUILD/logs/build_$key.rc"; return
   fi
-  if [ ! -x "$bdir/V$top" ] || [ -n "$(find rtl "$TB" "$CASES/configs.list" tests/oxbow_monitor/model -newer "$bdir/V$top" -type f 2>/dev/null | head -1)" ]; then
+  # Rebuilt when anything it reads is newer: the RTL, the block's benches and
+  # configurations, and every file its build.args names (e.g. another block's model)
+  local deps=(rtl "$TB" "$CASES/configs.list") arg
+  for arg in $(extra_args "$dir"); do [ -e "$arg" ] && deps+=("$arg"); done
+  if [ ! -x "$bdir/V$top" ] || [ -n "$(find "${deps[@]}" -newer "$bdir/V$top" -type f 2>/dev/null | head -1)" ]; then
     echo "build $key"
     local csrc; csrc=$(ls "$dir"/*.c "$dir"/*.cpp 2>/dev/null)
     # shellcheck disable=SC2046,SC2086
