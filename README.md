@@ -284,9 +284,9 @@ oxbow_ijtag:
   simulation. The crossing checker has cover points only.
 
 - **CI time.** `bash .ci/run` on a clean clone with an empty HOME took
-  21 min 26 s on this machine's 8 cores, with two layouts running beside it;
-  `make test` (113 tests) is about half of it. A 2-core machine was not
-  measured.
+  16 min 22 s on this machine's 8 cores (21 min 26 s in an earlier run with
+  two layouts beside it); `make test` (113 tests) is about half of it. A
+  2-core machine was not measured.
 - **Disk.** A CI run left 4.5 GB under `build/` (each mutant's copy is
   removed after its verdict; a bench build with its precompiled headers is
   about 180 MB).
