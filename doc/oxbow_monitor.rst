@@ -113,11 +113,12 @@ STEPS            SM_SETTINGS x 2 x DAC_BITS                    80               
 CONNECT_CYC      fixed                                         32                 32
 REPORT_CYC       fixed                                         32                 32
 SLOT_CYC         CONNECT_CYC + STEPS x STEP_CYC + REPORT_CYC   1,344              6,208
-FRAME_CYC        NUM_CH x SLOT_CYC                             21,504 (430.08 µs) 99,328
-FRAME_BUSY       SYNC_OFS + FRAME_CYC                          21,760             103,423
+FRAME_CYC        NUM_CH x SLOT_CYC, the shortest frame spacing 21,504 (430.08 µs) 99,328
+FRAME_BUSY       SYNC_OFS + FRAME_CYC, a frame's slots end     21,760             103,423
 C_DISCONNECT     CONNECT_CYC + STEPS x STEP_CYC                1,312              6,176
 C_PUSH_OFS       C_DISCONNECT + 4 (offset record, trim)        1,316              6,180
 C_PUSH_DLY       C_DISCONNECT + 5 (delay record)               1,317              6,181
+C_SLOT_DONE      C_PUSH_DLY + 1 (a slot's records are pushed)  1,318              6,182
 SYNC_LAT         synchronizer latency, fixed                   2                  2
 T_FRAME_START    SYNC_LAT + 1                                  3                  3
 DM_TIMEOUT_MAX   C_DISCONNECT - 2                              1,310              6,174
@@ -213,7 +214,8 @@ uncertainty; all figures below are exact from the edge that samples it.
 ``sync_i`` passes a two-flop synchronizer and a rising-edge detector;
 ``frame_sched`` acts on a sync sampled at t = 0 at edge t = SYNC_LAT = 2, and
 the frame-start edge, at which the shadow bank is copied and the frame number
-advances, is t = T_FRAME_START = 3. The latency is absorbed: every slot event
+advances, is t = T_FRAME_START = 3 (later while the previous frame's last slot
+still reports, 4.3). The latency is absorbed: every slot event
 below is exact in t.
 
 4.2 Slot schedule
@@ -301,21 +303,29 @@ state     meaning
 ========= ===================================================================
 STOPPED   CTRL.ENABLE = 0 and no frame busy. No frames; the shadow bank is
           copied every cycle.
-BUSY      a frame is between its reference edge and FRAME_BUSY - 1.
+BUSY      a frame is between its reference edge and FRAME_BUSY - 1, the last
+          cycle of its last slot.
 WAIT      enabled and idle: waiting for a sync or the free-run deadline.
 ========= ===================================================================
 
+Frames are spaced by at least FRAME_CYC, the length of the slots, not by
+FRAME_BUSY: a new frame's slot 0 connects at its t = SYNC_OFS, so a new
+frame whose reference edge is at t >= FRAME_CYC of the current frame
+connects at or after the current frame's t = FRAME_BUSY, the edge after its
+last slot. The two frames overlap only in the current frame's tail, where
+the new one has no slot yet.
+
 * A sync (rising edge of the synchronized ``sync_i``) sampled at frame time
-  t with ``t >= FRAME_BUSY`` of the current frame, while the engine is
+  t with ``t >= FRAME_CYC`` of the current frame, while the engine is
   enabled, is accepted: its sample edge becomes t = 0 of a new frame.
-* A sync sampled while BUSY (``t < FRAME_BUSY``) is ignored and sets the
-  sticky status SYNC_EARLY; timing is untouched. This holds whether or not
-  ENABLE is set.
+* A sync sampled at ``t < FRAME_CYC`` of the current frame is ignored and
+  sets the sticky status SYNC_EARLY; timing is untouched. This holds whether
+  or not ENABLE is set.
 * A sync while STOPPED is ignored and flags nothing.
-* Let ``P = max(FRAME_PERIOD, FRAME_BUSY)`` (the clamp), with FRAME_PERIOD
+* Let ``P = max(FRAME_PERIOD, FRAME_CYC)`` (the clamp), with FRAME_PERIOD
   from the active bank, which changes only at frame-start edges and while
   STOPPED, so P is constant while a frame waits. If no sync is sampled
-  at the edges ``t = FRAME_BUSY .. P - 1``, the edge ``t = P`` is the reference
+  at the edges ``t = FRAME_CYC .. P - 1``, the edge ``t = P`` is the reference
   edge of a free-running frame: sticky SYNC_MISSING and live FREE_RUN are set,
   and every record of that frame carries the free-running flag.
 * A sync sampled exactly at ``t = P`` wins: the frame at that edge is a sync
@@ -323,7 +333,22 @@ WAIT      enabled and idle: waiting for a sync or the free-run deadline.
 * A sync frame clears live FREE_RUN at its frame-start edge.
 * A sync's acceptance is decided when ``frame_sched`` acts on it, at its
   t = 2: it is accepted if ENABLE is 1 at that edge and the sample edge was
-  not BUSY.
+  at ``t >= FRAME_CYC`` of the current frame.
+
+The frame-start edge of a frame is its t = T_FRAME_START = 3, unless the
+previous frame's last slot (slot NUM_CH - 1) has not pushed its records by
+then: the frame start is then that slot's edge c = C_SLOT_DONE, the edge
+after its delay record push. For a frame whose reference edge is at
+t = t_r of the previous frame, the frame-start edge is
+
+    ``t = max(T_FRAME_START, FRAME_BUSY - (SLOT_CYC - C_SLOT_DONE) - t_r)``
+
+of the new frame, at most ``SYNC_OFS - 26`` (t_r = FRAME_CYC) and always
+before its slot 0 connect. So the previous frame's last slot keeps its own
+active bank, and its records their frame's number and free-running flag;
+the new frame's slots run on the bank copied at its own frame start. For
+t_r >= FRAME_BUSY - 29 (every frame spaced by FRAME_BUSY or more) the frame
+start is at t = 3.
 
 Leaving reset, and leaving STOPPED, ``frame_sched`` starts a virtual frame
 with no slots and no busy window: the first edge at which its registers are
@@ -340,8 +365,10 @@ frame in progress completes, and the state goes to STOPPED when the busy
 window ends.
 
 The busy window as seen by ``frame_sched`` (and so by LIVE.RUNNING) runs
-from the frame-start edge t = 3 to edge t = FRAME_BUSY + SYNC_LAT, where
-RUNNING falls; the state changes (WAIT, STOPPED) happen at that edge.
+from the frame-start edge to edge t = FRAME_BUSY + SYNC_LAT, where RUNNING
+falls; the state changes (WAIT, STOPPED) happen at that edge. A frame that
+starts inside the previous frame's busy window keeps RUNNING high without a
+gap.
 
 4.4 Frame number
 ----------------
@@ -656,7 +683,7 @@ Registers marked S (shadowed) are written into a shadow bank and read back
 from it. The active bank, which the engine uses, is loaded from the shadow
 bank in one cycle:
 
-* at every frame-start edge (t = 3), and
+* at every frame-start edge (t = 3, or later as in 4.3), and
 * at every edge while STOPPED,
 
 unless CTRL.HOLD is 1, which defers every transfer (including pending trim
@@ -693,7 +720,7 @@ addr name         bits     access reset          meaning
                   5:4      S      0              FILTER: 0/1/2 = 1/3/5
                                                  samples, 3 as 2
 0x05 FRAME_PERIOD 23:0     S      25000          free-run period in cycles,
-                                                 clamped to >= FRAME_BUSY
+                                                 clamped to >= FRAME_CYC
 0x06 CH_EN        N-1:0    S      0xFFFF         offset measurement per channel
                   15+N:16  S      0xFFFF         delay measurement per channel
 0x07 RECAL_EN     N-1:0    S      0              recalibration per channel
@@ -754,9 +781,9 @@ sampled at that edge still returns the old value:
 ============== ===============================================================
 bit            edge at which it is set
 ============== ===============================================================
-SYNC_EARLY     t_s + 2 for a sync sampled at t_s while BUSY (when frame_sched
-               acts on it)
-SYNC_MISSING   the frame-start edge (t = 3) of a free-running frame
+SYNC_EARLY     t_s + 2 for a sync sampled at t_s < FRAME_CYC (when
+               frame_sched acts on it)
+SYNC_MISSING   the edge t = 3 of a free-running frame
 DROP           the push edge of the dropped record (DROP_CNT counts there)
 ERROR          the push edge of a record with an error status, stored or
                dropped
@@ -764,8 +791,9 @@ SPARE          the trim update edge (C_PUSH_OFS) at which a request rises
 ============== ===============================================================
 
 LIVE and FRAME_NUM read the state as held just before the read edge:
-RUNNING rises at the frame-start edge and falls at t = FRAME_BUSY + 2;
-FREE_RUN and FRAME_NUM change at the frame-start edge; STOPPED rises at the
+RUNNING rises at the frame-start edge and falls at t = FRAME_BUSY + 2
+(it stays high into a frame that starts before then); FREE_RUN and
+FRAME_NUM change at the frame-start edge; STOPPED rises at the
 first edge at which frame_sched samples ENABLE = 0 while not busy (or at the
 end of the busy window with ENABLE = 0) and falls at the first edge at which it
 samples ENABLE = 1. A W1C write to SPARE clears ``spare_req_o`` at the write
