@@ -227,8 +227,13 @@ sampling uncertainty, and every figure below is exact from the edge that
 samples it.
 
 ``spare_req_i`` comes from flops of the same clock (oxbow_monitor's
-``spare_req_o``) and is used without synchronizer. ``spare_fault_i`` is
-asynchronous and passes one ``oxbow_sync_cell`` per spare.
+``spare_req_o``), but oxbow_monitor's own reset clears it at any point of a
+cycle and no document makes the two blocks share a reset. One register per
+bit (``spare_req_q`` in ``oxbow_spare``, reset with the block) is its only
+reader: every flop of the queue sees that register, so all of them see one
+value of a request at each edge. A request high before edge n is seen by the
+queue from edge n + 1. ``spare_fault_i`` is asynchronous and passes one
+``oxbow_sync_cell`` per spare.
 
 5. Units and internal interfaces
 ================================
@@ -452,8 +457,9 @@ is never aborted. From DEAD on, a job always completes.
 7.5 Cycle table of a replace
 ----------------------------
 
-r: the edge at which the queue enqueues the request (an auto request sampled
-at r, or a command written at r - 1). Sequencer idle, queue empty, a spare
+r: the edge at which the queue enqueues the request (an auto request whose
+pin the input register sampled at r - 1, section 4, or a command written at
+r - 1). Sequencer idle, queue empty, a spare
 free, sync present with period P. W, S, D the job's copies, R the accepted
 sync's sample edge, H its offset, X = R + H.
 
@@ -497,7 +503,9 @@ i.e. X >= r + W + S + 3, and switchovers are P apart, so
     W + S + D + 6  <=  done - r  <=  W + S + D + P + **5**
 
 DONE_LAT_C = 5 (``oxbow_spare_pkg``, PARAM[31:24]). Measured from the CMD
-write edge of a REPLACE command, add 1. With sync missing and FORCE set, T
+write edge of a REPLACE command, add 1; from the edge at which
+oxbow_monitor's ``spare_req_o`` rises, add 2 (the input register's edge and
+the enqueue edge). With sync missing and FORCE set, T
 takes the place of P.
 
 8. Switch drive
@@ -536,8 +544,9 @@ enqueue order:
   auto request (fixed tie-break). A request not written waits for a later
   edge; with 16 channels rising together the last is written 16 edges after
   the first.
-* Auto request of channel c eligible at an edge: ``spare_req_i[c]``,
-  ``AUTO_MASK[c]`` and ch_state c = NORMAL (not served, not in the running
+* Auto request of channel c eligible at an edge: ``spare_req_q[c]`` (the
+  pin as the input register sampled it one edge before), ``AUTO_MASK[c]``
+  and ch_state c = NORMAL (not served, not in the running
   job, not queued, not waiting), all held before the edge. So a request is
   never queued twice. oxbow_monitor's ``spare_req_o`` stays high until the
   host clears it (oxbow-monitor specification, section 7), so a served

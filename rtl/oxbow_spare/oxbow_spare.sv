@@ -11,7 +11,7 @@ module oxbow_spare
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             sync_i,               // asynchronous
-    input  logic [   NUM_CH-1:0]             spare_req_i,          // synchronous levels
+    input  logic [   NUM_CH-1:0]             spare_req_i,          // levels, registered once
     input  logic [NUM_SPARE-1:0]             spare_fault_i,        // asynchronous levels
     // Avalon-MM slave
     input  logic [   CSR_AW-1:0]             avs_address_i,
@@ -45,6 +45,7 @@ module oxbow_spare
   end
 
   logic                         rst_n;
+  logic         [   NUM_CH-1:0] spare_req_q;
   timing_t                      timing_active;
   logic                         ctrl_enable;
   logic                         ctrl_force;
@@ -93,6 +94,19 @@ module oxbow_spare
       .rst_no(rst_n)
   );
 
+  // spare_req_i comes from oxbow_monitor's flops on this clock, but the
+  // monitor's own reset can clear it at any point of a cycle. One flop per bit
+  // is its only reader, so every flop of the queue sees one value of a request
+  // at each edge; a sample that goes metastable at the monitor's reset edge has
+  // the rest of the cycle to resolve before the queue reads it.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_req_q <= '0;
+    end else begin
+      spare_req_q <= spare_req_i;
+    end
+  end
+
   oxbow_spare_sync_point u_sync_point (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -112,7 +126,7 @@ module oxbow_spare
   ) u_request_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .spare_req_i    (spare_req_i),
+      .spare_req_i    (spare_req_q),
       .auto_mask_i    (auto_mask),
       .cmd_valid_i    (cmd_valid),
       .cmd_i          (cmd),
@@ -248,5 +262,7 @@ module oxbow_spare
       .fault_clr_o        (fault_clr),
       .irq_o              (irq_o)
   );
+
+  `OXB_ASSERT_KNOWN(a_spare_req_known, spare_req_q, clk_i, rst_n)
 
 endmodule
