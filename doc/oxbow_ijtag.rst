@@ -234,7 +234,9 @@ Integration with oxbow_monitor: its instrument outputs go to ``eng_*``, its
 (``avs_address_i`` from ``avm_address_o`` and so on); the macros take
 ``sw_o``, ``dac_*``, ``sm_o``, ``dm_en_o`` from this block; ``comp_i``,
 ``dm_finish_i`` and ``dm_code_i`` fan out from the macros to both blocks. Both
-blocks share ``clk_i`` and ``rst_ni``.
+blocks share ``clk_i`` and ``rst_ni``. The macros see oxbow_monitor's drive one
+cycle late: with CTRL.FILTER 2 or 3 the comparator has eight cycles (160 ns)
+before its first sample, and ``dm_en_o`` spans c = 1 .. 1313.
 
 3.2 oxbow_ijtag
 ---------------

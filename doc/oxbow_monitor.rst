@@ -216,7 +216,8 @@ uncertainty; all figures below are exact from the edge that samples it.
 the frame-start edge, at which the shadow bank is copied and the frame number
 advances, is t = T_FRAME_START = 3 (later while the previous frame's last slot
 still reports, 4.3). The latency is absorbed: every slot event
-below is exact in t.
+below is exact in t. The synchronizer resets to 0: ``sync_i`` high when reset
+releases is a sync sampled at the third edge.
 
 4.2 Slot schedule
 -----------------
@@ -237,7 +238,9 @@ slot cycle c (edge)          event
                              enabled; β = 0, S = 0, SM = 0
 0 .. 31                      connect settle
 32 + 16j, j = 0..79          step j starts: the trial β, S and SM of step j
-                             change at this edge
+                             change at this edge (offset measurement
+                             enabled; otherwise β, S and SM stay 0 for the
+                             slot)
 32 + 16j + 16                the decision of step j is applied (this is the
                              next step's start, or the disconnect for j = 79)
 1312 (C_DISCONNECT)          disconnect: ``sw_o`` and ``dm_en_o`` fall; β, S,
@@ -274,7 +277,7 @@ CTRL.FILTER    samples (pin, edge)       decision
 The edges are those of STEP_CYC = 16; for another SETTLE_CYC every sample
 edge moves by STEP_CYC - 16, with the window ending at c0 + STEP_CYC - 3. The
 samples reach the decision logic two edges later (c0+11 .. c0+15), so
-the decision is ready at c0+16 (c0 + STEP_CYC). The instrument contract (section 10) gives the
+the decision is ready at c0+16 (c0 + STEP_CYC). The instrument contract gives the
 comparator nine cycles (180 ns) after a change of β, S or SM before the first
 possible sample.
 
@@ -497,7 +500,8 @@ C plant model implements it:
   full scales are 10.23, 20.46, 40.92 and 81.84 mV and offsets from 0.21 to
   70 mV of both signs are found in every one of the four settings by some
   offset. SM3 inverts the seen offset (chopper polarity).
-* ``V_eff = (-1)^SM3 · g · V_os``; residual in LSB
+* ``V_eff = (-1)^SM3 · g · V_os``. V_os is the channel's offset without its
+  trim: ``trim_o`` does not act on the detector's input. Residual in LSB
   ``r = V_eff / 10 µV - σ·β + n`` with Gaussian noise n of standard deviation
   σ_n LSB, drawn independently for every sampled cycle; ``comp = (r > 0)``.
 * Without noise, a positive offset x = V_eff / LSB gives code
@@ -675,6 +679,7 @@ from edge e to e + 1, with the register values as they were just before e.
 writes and writes to read-only fields are ignored. ``avs_readdata_o`` is zero
 when ``avs_readdatavalid_o`` is low. A read and a write in the same cycle is a
 protocol error (asserted in simulation). No read has a side effect.
+Transfers are taken from the third edge after ``rst_ni`` rises (section 10).
 
 9.2 Shadow transfer
 -------------------
@@ -684,7 +689,7 @@ from it. The active bank, which the engine uses, is loaded from the shadow
 bank in one cycle:
 
 * at every frame-start edge (t = 3, or later as in 4.3), and
-* at every edge while STOPPED,
+* at every edge while STOPPED, the edge that leaves STOPPED included,
 
 unless CTRL.HOLD is 1, which defers every transfer (including pending trim
 preloads) until a transfer edge with HOLD = 0. A write sampled at a transfer
@@ -696,7 +701,7 @@ the next one.
 ----------------
 
 Access: RO read-only; RW read-write, acts at once; S shadowed read-write;
-W1C write one to clear; WC any write clears. In the bits column N is NUM_CH
+W1C write one to clear; WC any write clears, whatever byteenable. In the bits column N is NUM_CH
 and D is DAC_BITS; the reset column gives the value at the defaults, with the
 formulas of the scaled values below the table.
 

@@ -299,7 +299,8 @@ reference) or a computed edge while sync is missing (a free-running
 reference). At a reference's acting edge R + 2 the sync point loads its phase
 counter and takes ``H = HANDOVER_OFS`` and ``T = SYNC_TIMEOUT`` from the
 active bank; both hold for that reference. A new reference cancels a strobe
-of the previous one not yet given.
+of the previous one not yet given. A strobe due at the new reference's acting
+edge is cancelled.
 
 6.2 Acceptance
 --------------
@@ -791,7 +792,9 @@ addr name         bits    access reset      meaning
                   5       W1C    0          CMD_ERR: a command was rejected
                   6       W1C    0          FORCED: a forced handover
 0x0C IRQ_EN       6:0     RW     0          interrupt enable per EVENTS bit
-0x0D STATUS       3:0     RO     0          sequencer step (``seq_state_e``)
+0x0D STATUS       3:0     RO     0          sequencer step: 0 IDLE, 1 WARMUP,
+                                            2 SETTLE, 3 WAIT, 4 DEAD, 5 OUT,
+                                            6 ISO_IN, 7 PWR_DN, 8 DONE
                   5:4     RO     0          job kind: 0 none, 1 REPLACE,
                                             2 RESTORE, 3 MOVE
                   11:8    RO     0          job channel

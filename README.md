@@ -482,10 +482,6 @@ oxbow_spare (`tests/cases/oxbow_spare/known_fail.list` is empty):
 - **One branch is not hit:** the zero arm of the sync-point timeout counter's
   saturation (`oxbow_spare_sync_point.sv`), which formal shows unreachable; it
   shares its line with the hit arm, so it cannot be waived.
-- **Not specified:** what STATUS's unused spare field reads during a restore
-  or a replace (the design reads 0, the model does not compare it), and
-  whether a strobe due at the edge of a new reference is given (the design
-  and the model cancel it; no test aims at that edge).
 - **random_ops completes 17 to 147 jobs a run**: with two spares for sixteen
   channels most requests wait for a spare.
 - **Unit benches exist for the sync point and the request queue only**; the
