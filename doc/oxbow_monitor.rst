@@ -821,6 +821,16 @@ slot: no record of it is sent.
 The FIFO storage array is datapath and has no reset; nothing reads it before it
 is written.
 
+The Avalon-MM master and the Avalon-ST sink are reset with ``rst_ni`` (each
+Avalon interface has one associated reset, Avalon Interface Specifications,
+section 2.8): ``avs_*`` and ``aso_ready_i`` are used unregistered by several
+flops, and a register could not make a transfer torn by the master's or the
+sink's own reset whole. oxbow_ijtag's bus master shares ``rst_ni`` with this
+block (oxbow_ijtag specification, section 3.1). The engine's other outputs
+(``spare_req_o``, the macro drive) may go to blocks with a reset of their own;
+a receiver registers them once before use (oxbow_spare specification,
+section 4).
+
 11. Assertions and formal properties
 ====================================
 

@@ -233,7 +233,9 @@ bit (``spare_req_q`` in ``oxbow_spare``, reset with the block) is its only
 reader: every flop of the queue sees that register, so all of them see one
 value of a request at each edge. A request high before edge n is seen by the
 queue from edge n + 1. ``spare_fault_i`` is asynchronous and passes one
-``oxbow_sync_cell`` per spare.
+``oxbow_sync_cell`` per spare. The Avalon-MM master is reset with ``rst_ni``
+(Avalon Interface Specifications, section 2.8, one associated reset per
+interface): ``avs_*`` are used unregistered.
 
 5. Units and internal interfaces
 ================================
