@@ -777,6 +777,10 @@ package oxbow_spare_model_pkg;
     int num_ch, num_sp;
     bit rst_meta, rst_rel;  // reset synchronizer
     bit internal_rst_n;
+    // Input register of spare_req_i (section 4: one register per bit, reset
+    // with the block, is the pin's only reader; a request high before edge n
+    // is seen by the queue from edge n + 1)
+    bit [15:0] req_q;
     m_sync_point sp;
     m_pool pool;
     m_queue q;
@@ -821,6 +825,7 @@ package oxbow_spare_model_pkg;
     endfunction
 
     function void units_reset();
+      req_q = 0;
       sp.reset();
       pool.reset();
       q.reset();
@@ -968,10 +973,12 @@ package oxbow_spare_model_pkg;
       drv.step(seq_before, pool);
       if (csr.cmd_valid)
         n_cmd_result[q.check_cmd(csr.cmd_op, csr.cmd_idx, seq_before, map_served_b, retired_b)]++;
-      q.step(in.spare_req & ch_mask(), csr.auto_mask, csr.cmd_valid, csr.cmd_op, csr.cmd_idx,
-             seq_before, map_served_b, retired_b, dec.head_pop, dec.park_valid, dec.park_ch,
-             dec.wait_take);
+      // Section 9.1: auto eligibility from spare_req_q, the pin as the input
+      // register sampled it one edge before
+      q.step(req_q, csr.auto_mask, csr.cmd_valid, csr.cmd_op, csr.cmd_idx, seq_before, map_served_b,
+             retired_b, dec.head_pop, dec.park_valid, dec.park_ch, dec.wait_take);
       pool.step(in.spare_fault, csr.fault_clr, seq_before, dec.retire_valid, dec.retire_idx);
+      req_q = in.spare_req & ch_mask();
       sp.step(edge_n, in.sync, active_b[T_HOFS], active_b[T_TIMEOUT]);
       // csr
       csr.irq = |(csr.events & csr.irq_en);

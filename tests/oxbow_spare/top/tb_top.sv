@@ -493,11 +493,14 @@ module tb_top #(
     spare_fault_i[s] = 1'b0;
   endtask
 
-  // Auto request of channel c; returns the edge that samples it (r)
+  // Auto request of channel c; returns its enqueue edge r: the input
+  // register samples the pin at the next edge, r - 1, and the queue takes it
+  // at r (section 7.5, "an auto request whose pin the input register sampled
+  // at r - 1")
   task automatic raise_req(int c, output longint r);
     @(negedge clk_i);
     tb_spare_req[c] = 1'b1;
-    r = edge_now + 1;
+    r = edge_now + 2;
   endtask
 
   task automatic lower_req(int c);
@@ -829,7 +832,7 @@ module tb_top #(
     wr(A_AUTO_R, 32'hFFFF);
     @(negedge clk_i);
     for (int c = 0; c <= NUM_SPARE; c++) tb_spare_req[c] = 1'b1;
-    r = edge_now + 1;
+    r = edge_now + 2;  // enqueue edge of the first (section 7.5)
     for (int k = 0; k < NUM_SPARE; k++) wait_done(done_e);
     cycles(5);
     expect_rd(A_CHST0_R + ch_wait / 8, nibble_at(ch_wait, S_NO_SPARE), "waiting channel NO_SPARE",
@@ -1179,7 +1182,8 @@ module tb_top #(
       if (k == 0) target_r = s_next + cur_h - cur_w - cur_s - 3;
       else if (k == 1) target_r = s_next + cur_h - cur_w - cur_s - 2;
       else target_r = edge_now + rnd_range(1, p);
-      while (edge_now + 2 < target_r) @(negedge clk_i);
+      // raise_req gives r = the edge after next (section 7.5)
+      while (edge_now + 3 < target_r) @(negedge clk_i);
       raise_req(c, r);
       wait_done(done_e);
       cycles(3);
@@ -1391,7 +1395,10 @@ module tb_top #(
              rise_e - sync_samples[frame_got-1],
              MON_SYNC_OFS + MON_C_PUSH_OFS
              ));
-    r = rise_e + 1;  // the controller samples the level at the next edge
+    // the input register samples the level at the next edge and the queue
+    // enqueues it one edge later (section 7.5, r: an auto request whose pin
+    // the input register sampled at r - 1)
+    r = rise_e + 2;
     wait_done(done_e, 3 * MON_PERIOD);
     cycles(5);
     x = u_chk.change_edge("pri_out_iso", 0, 1, r);
@@ -1418,17 +1425,19 @@ module tb_top #(
     start_sync(300);
     wr(A_CTRL_R, 32'h0);  // hold dispatch: everything stays queued
     wr(A_AUTO_R, 32'hFFFF);
-    // REPLACE(5) written at w is decided at w + 1; the requests are sampled at w + 1 too
+    // REPLACE(5) written at w is decided at w + 1; the requests, high before
+    // edge w, are seen by the queue from w + 1 too (section 4: "A request high
+    // before edge n is seen by the queue from edge n + 1")
     @(negedge clk_i);
     u_bus.address_o = 6'(A_CMD_R);
     u_bus.writedata_o = 32'((chans[3] << 8) | OP_REPLACE);
     u_bus.byteenable_o = 4'h3;
     u_bus.write_o = 1'b1;
+    for (int k = 0; k < 3; k++) tb_spare_req[chans[k]] = 1'b1;
     @(negedge clk_i);
     w = edge_now;
     u_bus.write_o = 1'b0;
     u_bus.byteenable_o = 4'h0;
-    for (int k = 0; k < 3; k++) tb_spare_req[chans[k]] = 1'b1;
     cycles(8);
     for (int k = 0; k < 4; k++)
       expect_rd(A_CHST0_R + chans[k] / 8, nibble_at(chans[k], S_QUEUED), "queued",
