@@ -1542,6 +1542,346 @@ module tb_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // req_tear: spare_req_i cleared between two clk_i edges, as oxbow_monitor's
+  // own asynchronous reset clears its spare_req_o at any point of a cycle
+  // (section 4). The queue's spare_req_i port is watched by the bound
+  // oxbow_edge_change_chk (oxs_tb_binds.sv); here the queue's per-channel
+  // state and candidates are compared with the model at every falling edge,
+  // and after every tear the channel must get its spare.
+  // ---------------------------------------------------------------------------
+  localparam int CLK_PERIOD_PS = 2 * CLK_HALF / 1ps;
+  bit tear_cmp_on = 1'b0;
+  int tear_cmp_n = 0;
+
+  // Queue unit ports of section 5 (ch_state, head_valid, wait_valid/wait_ch)
+  // against the model after every edge; all are logic of flops only
+  always @(negedge clk_i) begin
+    if (tear_cmp_on && rst_ni === 1'b1 && model.internal_rst_n) begin
+      tear_cmp_n++;
+      for (int c = 0; c < NUM_CH; c++)
+      if (int'(u_dut.u_request_queue.ch_state_o[c]) != model.q.ch_state[c])
+        tb_error($sformatf(
+                 "req_tear: queue ch_state[%0d] = %0d after edge %0d, model %0d",
+                 c,
+                 int'(u_dut.u_request_queue.ch_state_o[c]),
+                 edge_now,
+                 model.q.ch_state[c]
+                 ));
+      if ((u_dut.u_request_queue.head_valid_o === 1'b1) != model.q.head_valid)
+        tb_error($sformatf(
+                 "req_tear: queue head_valid %0b after edge %0d, model %0b",
+                 u_dut.u_request_queue.head_valid_o,
+                 edge_now,
+                 model.q.head_valid
+                 ));
+      if ((u_dut.u_request_queue.wait_valid_o === 1'b1) != model.q.wait_valid ||
+          (model.q.wait_valid && int'(u_dut.u_request_queue.wait_ch_o) != model.q.wait_ch))
+        tb_error($sformatf(
+                 "req_tear: queue wait set after edge %0d differs from the model", edge_now));
+      // Section 9.1: a channel has at most one entry or wait bit; QUEUED
+      // (9.4) means its REPLACE is in the FIFO
+      for (int c = 0; c < NUM_CH; c++) begin
+        int n_entries;
+        n_entries = 0;
+        foreach (model.q.fifo_idx[k])
+        if (model.q.fifo_op[k] != OP_RETIRE && model.q.fifo_idx[k] == c) n_entries++;
+        if (n_entries + int'(model.q.wait_b[c]) > 1 ||
+            (model.q.ch_state[c] == S_QUEUED && n_entries != 1))
+          tb_error($sformatf(
+                   "req_tear: channel %0d has %0d entries and wait bit %0b",
+                   c,
+                   n_entries,
+                   model.q.wait_b[c]
+                   ));
+      end
+    end
+  end
+
+  task automatic wait_ch_state(int c, int st, int limit, string what);
+    int n = 0;
+    while (model.q.ch_state[c] != st) begin
+      @(negedge clk_i);
+      if (++n > limit) begin
+        tb_error($sformatf(
+                 "%s: channel %0d in state %0d, not %0d, after %0d cycles",
+                 what,
+                 c,
+                 model.q.ch_state[c],
+                 st,
+                 limit
+                 ));
+        return;
+      end
+    end
+  endtask
+
+  // Every served channel back to its primary, pins low
+  task automatic tear_cleanup(int limit, string what);
+    longint w;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (model.q.ch_state[c] == S_NORMAL) continue;
+      wait_ch_state(c, S_SPARED, limit, {what, " (before the restore)"});
+      command(OP_RESTORE, c, w);
+      wait_ch_state(c, S_NORMAL, limit, {what, " (restore)"});
+    end
+    expect_rd(A_CHST0_R, 32'h0, {what, ": CH_STATE0 all NORMAL"});
+    if (NUM_CH > 8) expect_rd(A_CHST0_R + 1, 32'h0, {what, ": CH_STATE1 all NORMAL"});
+  endtask
+
+  // One tear of the bench-driven pin of channel c: rise at an edge e0 (as a
+  // flop of oxbow_monitor), fall fall_ps after it; then the request comes
+  // back (by_cmd = 0: the pin rises again at an edge and stays high) or the
+  // host writes REPLACE(c) (by_cmd = 1).
+  task automatic tear_trial(int c, int c2, int fall_ps, bit by_cmd, int limit);
+    realtime t0;
+    longint e0, w;
+    bit seen;
+    int lead;
+    logic [31:0] st;
+    string what = $sformatf(
+        "req_tear ch %0d fall %0d ps after the rise%s",
+        c,
+        fall_ps,
+        by_cmd ? ", REPLACE command" : ", request again"
+    );
+    wr(A_AUTO_R, 32'(1 << c) | (c2 >= 0 ? 32'(1 << c2) : 32'h0));
+    cycles(rnd_range(1, 7));
+    @(posedge clk_i);
+    tb_spare_req[c] <= 1'b1;
+    if (c2 >= 0) tb_spare_req[c2] <= 1'b1;
+    t0 = $realtime;
+    #(fall_ps * 1ps);
+    tb_spare_req[c] = 1'b0;
+    tb_check($realtime - t0 == real'(fall_ps) * 1ps, $sformatf(
+             "%s: pin fell %0t after the rise", what, $realtime - t0));
+    // edge_now is stable here: the fall is never at an edge
+    e0   = edge_now - fall_ps / CLK_PERIOD_PS;
+    // Section 4: the input register samples the pin at e0 + 1; the request
+    // counts iff it was still high then, and is enqueued at e0 + 2 (7.5)
+    seen = fall_ps > CLK_PERIOD_PS;
+    while (edge_now < e0 + 2) @(negedge clk_i);
+    if (edge_now == e0 + 2) begin
+      // after the enqueue edge, before the dispatch edge r + 1 (7.5)
+      lead = c2 >= 0 && c2 < c ? 1 : 0;  // the lower channel is written first (9.1)
+      if (lead == 0)
+        tb_check(model.q.ch_state[c] == (seen ? S_QUEUED : S_NORMAL), $sformatf(
+                 "%s: state %0d after edge e0 + 2, section 4 gives %0s",
+                 what,
+                 model.q.ch_state[c],
+                 seen ? "QUEUED" : "NORMAL"
+                 ));
+    end else tb_error({what, ": bench missed edge e0 + 2"});
+    cycles(rnd_range(1, 3 * cur_p));
+    if (by_cmd) begin
+      bit had_entry;
+      command(OP_REPLACE, c, w);
+      // decided at w + 1 with the state held before it (9.2)
+      had_entry = model.q.repl_q[c] || model.q.rest_q[c] || model.q.wait_b[c];
+      cycles(1);
+      rd(A_CMDST_R, st);
+      if (st[2:0] == 3'(R_ERR_QUEUED) && !had_entry)
+        tb_error({what, ": REPLACE refused with ERR_QUEUED for a channel without an entry"});
+      if (!seen)
+        tb_check(
+            st[2:0] == 3'(R_ACCEPTED), $sformatf(
+            "%s: REPLACE of a request never seen: result %0d, 9.2 gives ACCEPTED", what, st[2:0]));
+      wr(A_EVENTS_R, 32'h7F);
+    end else begin
+      @(posedge clk_i);
+      tb_spare_req[c] <= 1'b1;
+    end
+    wait_ch_state(c, S_SPARED, limit, {what, ": channel never got its spare"});
+    expect_rd(A_CHST0_R + c / 8, nibble_at(c, S_SPARED), {what, ": CH_STATE SPARED"},
+              32'hF << (4 * (c % 8)));
+    @(posedge clk_i);
+    tb_spare_req <= '0;
+    tear_cleanup(limit, what);
+    wr(A_EVENTS_R, 32'h7F);
+  endtask
+
+  // Returns in the time step in which spare_req_o[c] rises (its flop's
+  // edge), or after limit cycles
+  task automatic wait_mon_req(int c, int limit);
+    longint last_e = edge_now + limit;
+    while (mon_spare_req[c] !== 1'b1 && edge_now < last_e) @(mon_spare_req or posedge clk_i);
+  endtask
+
+  // One tear by a reset of the real oxbow_monitor alone: spare_req_o[c] rises
+  // at a trim update; rst_ni of the monitor falls phase_ps after that edge
+  // and rises again at another phase; the monitor is configured again, its
+  // request comes back in a later frame and channel c must get its spare.
+  task automatic tear_monitor_trial(int c, int phase_ps, int limit);
+    realtime t0;
+    longint e0;
+    int low_ps;
+    bit seen;
+    string what = $sformatf("req_tear monitor ch %0d reset %0d ps after the rise", c, phase_ps);
+    wr(A_AUTO_R, 32'(1 << c));
+    u_mbus.write('h06, 32'(1 << c));  // CH_EN: offset measurement of channel c only
+    u_mbus.write('h07, 32'(1 << c));  // RECAL_EN channel c
+    u_mbus.write('h08, 32'd10);  // TRIM_LIMIT under the plant's offset code
+    wait_mon_req(c, 4 * MON_PERIOD);
+    if (mon_spare_req[c] !== 1'b1) begin
+      tb_error({what, ": spare_req_o never rose"});
+      return;
+    end
+    t0 = $realtime;
+    #(phase_ps * 1ps);
+    tb_check(mon_spare_req[c] === 1'b1, {what, ": spare_req_o fell before the reset"});
+    mon_rst_n = 1'b0;
+    tb_check($realtime - t0 == real'(phase_ps) * 1ps, $sformatf(
+             "%s: reset fell %0t after the rise", what, $realtime - t0));
+    e0   = edge_now - phase_ps / CLK_PERIOD_PS;
+    // Section 4: counted iff the input register sampled it high at e0 + 1
+    seen = phase_ps > CLK_PERIOD_PS;
+    #1ps;
+    tb_check(mon_spare_req[c] === 1'b0, {what, ": monitor reset did not clear spare_req_o at once"
+             });
+    while (edge_now < e0 + 2) @(negedge clk_i);
+    if (edge_now == e0 + 2)
+      tb_check(model.q.ch_state[c] == (seen ? S_QUEUED : S_NORMAL), $sformatf(
+               "%s: state %0d after edge e0 + 2, section 4 gives %0s",
+               what,
+               model.q.ch_state[c],
+               seen ? "QUEUED" : "NORMAL"
+               ));
+    else tb_error({what, ": bench missed edge e0 + 2"});
+    // released at another phase (never at an edge: the falling edge is now)
+    low_ps = rnd_range(1, 2 * CLK_PERIOD_PS - 1);
+    if (low_ps == CLK_PERIOD_PS / 2 || low_ps == 3 * CLK_PERIOD_PS / 2) low_ps++;
+    #(low_ps * 1ps);
+    mon_rst_n = 1'b1;
+    cycles(5);
+    // the monitor's registers are at reset: configure it again (shadowed,
+    // taken at its next frame start)
+    u_mbus.write('h06, 32'(1 << c));
+    u_mbus.write('h07, 32'(1 << c));
+    u_mbus.write('h08, 32'd10);
+    wait_mon_req(c, 4 * MON_PERIOD);
+    if (mon_spare_req[c] !== 1'b1) tb_error({what, ": the request never came back"});
+    // no trim update from the next frame on (RECAL_EN is shadowed), so the
+    // request stays cleared once the host clears it
+    u_mbus.write('h07, 32'h0);
+    wait_ch_state(c, S_SPARED, limit, {what, ": channel never got its spare"});
+    expect_rd(A_CHST0_R + c / 8, nibble_at(c, S_SPARED), {what, ": CH_STATE SPARED"},
+              32'hF << (4 * (c % 8)));
+    // request cleared by the host (W1C at the write edge), channel restored
+    u_mbus.write('h11, 32'(1 << c));
+    cycles(2);
+    tb_check(mon_spare_req[c] === 1'b0, {what, ": SPARE clear"});
+    tear_cleanup(limit, what);
+    $display("%s: request %0s by the input register at edge %0d", what,
+             seen ? "sampled high" : "not sampled", e0 + 1);
+  endtask
+
+  task automatic test_req_tear();
+    int phases[$];
+    int n_mon = 4;
+    int n_trials = 0;
+    int lim;
+    void'($value$plusargs("tear_mon_trials=%d", n_mon));
+    watchdog_limit = 200_000 + longint'(n_mon) * 8 * MON_PERIOD;
+    // last nanosecond before the input register's edge e0 + 1 and before the
+    // enqueue edge e0 + 2, then a sweep over both cycles, then random phases
+    phases = '{
+        19_000,
+        19_500,
+        19_900,
+        19_990,
+        19_999,
+        39_000,
+        39_500,
+        39_900,
+        39_999,
+        1,
+        1_000,
+        2_500,
+        5_000,
+        7_500,
+        10_000,
+        12_500,
+        15_000,
+        17_500,
+        20_001,
+        21_000,
+        22_500,
+        25_000,
+        27_500,
+        30_000,
+        32_500,
+        35_000,
+        37_500
+    };
+    repeat (8) begin
+      int p = rnd_range(1, 2 * CLK_PERIOD_PS - 1);
+      if (p == CLK_PERIOD_PS) p++;
+      phases.push_back(p);
+    end
+    set_timing(2, 2, 1, 8, 30000);
+    start_sync(40);
+    wait_fresh_sync();
+    lim = 20 * cur_p + 200;
+    tear_cmp_on = 1'b1;
+    foreach (phases[k]) begin
+      int c = rnd_range(0, NUM_CH - 1);
+      int c2 = -1;
+      // a second request at the same edge, untorn, on some trials (9.1 tie-break)
+      if (NUM_CH > 1 && NUM_SPARE > 1 && k % 3 == 2) c2 = (c + rnd_range(1, NUM_CH - 1)) % NUM_CH;
+      tear_trial(c, c2, phases[k], k % 2 == 1, lim);
+      n_trials++;
+    end
+    $display("req_tear: %0d tears of the bench-driven pin", n_trials);
+    // The same with a real oxbow_monitor reset alone
+    if (n_mon > 0) begin
+      if (oxm_model_configure(
+              MON_CH,
+              MON_DAC_BITS,
+              MON_SETTLE_CYC,
+              MON_SM_SETTINGS,
+              MON_TDC_TAPS,
+              MON_SYNC_OFS,
+              MON_FIFO_DEPTH,
+              1
+          ) != 0)
+        tb_error("oxbow_monitor plant model refused the configuration");
+      oxm_plant_reset(11);
+      oxm_plant_set_noise(0.0);
+      for (int c = 0; c < NUM_CH; c++) oxm_plant_set_offset(c, 300.0);
+      u_sync.stop();
+      cycles(50);
+      set_timing(64, 32, 4, 128, 30000);
+      use_monitor = 1'b1;
+      @(negedge clk_i);
+      mon_rst_n = 1'b1;
+      cycles(5);
+      start_sync(MON_PERIOD, 20);
+      lim = 3 * MON_PERIOD;
+      for (int k = 0; k < n_mon; k++) begin
+        int c = rnd_range(0, NUM_CH - 1);
+        int ph;
+        // last ns before the input register's edge, last ns before the
+        // enqueue edge, then random phases over both cycles
+        if (k == 0) ph = CLK_PERIOD_PS - rnd_range(1, 999);
+        else if (k == 1) ph = 2 * CLK_PERIOD_PS - rnd_range(1, 999);
+        else begin
+          ph = rnd_range(1, 2 * CLK_PERIOD_PS - 1);
+          if (ph == CLK_PERIOD_PS) ph++;
+        end
+        tear_monitor_trial(c, ph, lim);
+      end
+      use_monitor = 1'b0;
+    end
+    tear_cmp_on = 1'b0;
+    tb_check(tear_cmp_n > 0, "req_tear: queue compared with the model at no edge");
+    tb_check(u_dut.u_request_queue.u_req_edge_chk.checked_changes > 0,
+             "req_tear: the edge-change check saw no change of the queue's spare_req_i");
+    $display(
+        "req_tear: queue compared with the model after %0d edges; edge-change check: %0d changes of the queue's spare_req_i, %0d between edges",
+        tear_cmp_n, u_dut.u_request_queue.u_req_edge_chk.checked_changes,
+        u_dut.u_request_queue.u_req_edge_chk.bad_changes);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1578,6 +1918,7 @@ module tb_top #(
       "queue_order": test_queue_order();
       "retire": test_retire();
       "shadow_timing": test_shadow_timing();
+      "req_tear": test_req_tear();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     cycles(20);
