@@ -262,7 +262,8 @@ time and run at any ratio to clk_i; no logic of one domain ever waits on the
 other in a way a stopped clock turns into a hang.
 
 Four internal resets, each through its own ``oxbow_rst_sync`` (asynchronous
-assert, release after the second rising edge of its clock):
+assert, release after the second rising edge of its clock), xrst_clk_n through
+``oxbow_rst_join``:
 
 ============= ======= ======================== ===============================
 reset         clock   source                   resets
@@ -274,8 +275,8 @@ xrst_tck_n    tck_i   trst_ni AND rst_ni       every TDR (shift and update
                                                stages), mon shadow, tck_i end
                                                of every crossing, comp and
                                                finish synchronizers
-xrst_clk_n    clk_i   trst_ni AND rst_ni       clk_i end of every crossing
-                                               (network drive words, bridge
+xrst_clk_n    clk_i   rst_ni; trst_ni through  clk_i end of every crossing
+                      two clk_i flops          (network drive words, bridge
                                                command endpoint, snapshot
                                                senders)
 rst_clk_n     clk_i   rst_ni                   arbiter, bridge bus master
@@ -290,10 +291,24 @@ protocol, cipher and the clk_i ends by the same AND in clk_i, its guard
 in clk_i. So in AUTH mode rst_ni alone closes every lockable segment too (the
 unlock bits reset), unlike key_lock, which trst alone resets.
 
-Both ends of every crossing share one reset (trst_ni or rst_ni), so a crossing
+Both ends of every crossing are reset by trst_ni or rst_ni, so a crossing
 never sees one end reset and the other not; that is what makes a toggle
-protocol safe across resets. The bus master is reset by rst_ni alone, so a
-trst never cuts an Avalon-MM transaction in half (section 10.4).
+protocol safe across resets. rst_ni clears both ends at once. trst_ni clears
+the tck_i ends at once and the clk_i ends synchronously: the first clk_i edge
+that samples trst_ni low captures it, the clk_i ends clear at the second (with
+clk_i stopped, at the second edge after it resumes); they release two clk_i
+edges after both resets are high. The arbiter and the bus master are reset by
+rst_ni alone and keep clocking through a trst, so they sample each crossed
+word before or after the clear, never half cleared, and a trst never cuts an
+Avalon-MM transaction in half (section 10.4). A crossing's source word has no
+reset, so a source reset never changes it under a load (9.1).
+
+Integration: trst_ni stays low for at least two periods of a running clk_i
+(40 ns at 50 MHz), so the clk_i ends clear before the tck_i ends release; a
+shorter pulse may reset the tck_i ends alone. oxbow_monitor's ``rst_ni`` is
+this block's ``rst_ni``, so ``eng_*``, ``mon_*`` and the Avalon-MM link are
+one reset domain: reset together, both sides clear at once and the arbiter
+and the bus master never sample them torn.
 
 Consequences: rst_ni alone returns the TDR update stages (own request,
 connect, β, S, SM, delay enables, bridge command) to their reset values but
@@ -717,8 +732,10 @@ Fields 57..97 are the last response, 0 after reset.
 -------------------------------------
 
 Parameters WIDTH, RSP_W, RST_VAL (destination reset value), ACK_ON_DONE.
-Both ends are reset by the same trst_ni-or-rst_ni reset, each through its
-domain's synchronizer. The toggles pass through ``oxbow_sync_cell`` (two
+Both ends are reset by trst_ni or rst_ni, each through its domain's reset
+(section 4). The source's word (``hold``) has no reset: a source reset never
+changes it under a load, and no load takes it before a launch. The toggles
+pass through ``oxbow_sync_cell`` (two
 flops); the data words never pass a synchronizer: they are held stable from
 before their toggle leaves until after it is seen.
 
@@ -780,7 +797,9 @@ L1   comp_i           A->T   1            two-flop sync      ofs_tdr
 L2   dm_finish_i[k]   A->T   1 each       two-flop sync      dly_tdr
 L3   dm_code_i[k]     A->T   TDC_TAPS     sampled only when  dly_tdr
                                           L2 is high
-R    trst_ni, rst_ni  A->T,C 1            oxbow_rst_sync     tops
+R    trst_ni, rst_ni  A->T,C 1            oxbow_rst_sync;    tops
+                                          trst_ni to C:
+                                          oxbow_rst_join
 S    key_i            static KEY_W        not synchronized:  key_lock,
                                           stable by contract oxbow_auth
 A1   auth command /   T->C   68 / 67      AUTH: Update-DR of oxbow_auth
@@ -798,7 +817,8 @@ X1 and X3 send at every edge while ``scan_reset_i`` is high, so a
 Test-Logic-Reset brings the clk_i side to the reset values (ownership
 release) within one handshake after it; the repeated sends are coalesced.
 X1/X3 destinations reset to 0 with xrst_clk_n, so trst_ni clears the
-network's drive in clk_i at once.
+network's drive in clk_i at the edge after the first clk_i edge that
+samples it low (section 4), rst_ni at once.
 
 9.3 Latency bounds (clk_i cycles T_c, tck_i cycles T_t)
 -------------------------------------------------------
@@ -922,7 +942,9 @@ target.
   replayed after the release.
 * trst_ni mid-transaction: the bus master (rst_ni only) finishes the
   transaction normally, so no half transaction reaches the bus; the crossing
-  ends and the tck_i state reset, the finished transaction's acknowledge is
+  ends and the tck_i state reset (the clk_i end at a clk_i edge, section 4: a
+  command loaded before it reaches the master whole), the finished
+  transaction's acknowledge is
   dropped (``outstanding`` was cleared), and a new command waits until the
   master is idle.
 
@@ -984,7 +1006,8 @@ update while crossing in flight  held and sent after the acknowledge (latest
 engine drive while network owns  blocked at the macros, conflict = 1 (sticky)
 trst_ni mid-scan                 SIBs close, key locks and its counter clears,
                                  update stages to reset values, clk_i drive
-                                 words to 0 (ownership released
+                                 words to 0 at a clk_i edge (section 4;
+                                 ownership released
                                  break-before-make), TAP to Test-Logic-Reset
 Test-Logic-Reset mid-scan        as trst_ni for SIBs, lock and update stages
                                  (through X1/X3), fail counter kept; reaching
@@ -1022,6 +1045,8 @@ xfer         source data held while busy; destination loads only on a
              toggle change; no load while outstanding; dst_done_i only while
              outstanding (ACK_ON_DONE); a held send never outlives an edge
              with busy low (it launches there)
+rst_join     a low sample of the second reset clears the output at the next
+             edge; output known
 ofs_tdr      pending equals crossing busy or held
 dly_tdr      code field 0 while synchronized finish is low
 mon_tdr      valid never falls outside reset

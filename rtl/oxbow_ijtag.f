@@ -2,6 +2,7 @@ rtl/oxbow_ijtag/oxbow_ijtag_pkg.sv
 rtl/oxbow_auth/oxbow_auth_pkg.sv
 rtl/common/oxbow_sync_cell.sv
 rtl/common/oxbow_rst_sync.sv
+rtl/common/oxbow_rst_join.sv
 rtl/common/oxbow_xfer.sv
 rtl/oxbow_ijtag/oxbow_ijtag_tap.sv
 rtl/oxbow_ijtag/oxbow_ijtag_sib.sv

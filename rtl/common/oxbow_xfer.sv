@@ -68,7 +68,6 @@ module oxbow_xfer #(
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
     if (!src_rst_ni) begin
       req_q      <= 1'b0;
-      hold_q     <= RST_VAL;
       held_q     <= 1'b0;
       ack_seen_q <= 1'b0;
       src_done_q <= 1'b0;
@@ -77,7 +76,6 @@ module oxbow_xfer #(
       ack_seen_q <= ack_sync;
       src_done_q <= ack_changed;
       if (launch) begin
-        hold_q <= src_data_i;
         req_q  <= !req_q;
         held_q <= 1'b0;
       end else if (src_send_i) begin
@@ -90,6 +88,14 @@ module oxbow_xfer #(
         src_rsp_q <= dst_rsp_q;
       end
     end
+  end
+
+  // The word has no reset: a source reset (asynchronous, in the source's
+  // clock) must not change it under a load in progress, which the
+  // destination's own reset may clear only at a later edge. No load takes it
+  // before a launch has written it (both toggles reset to 0).
+  always_ff @(posedge src_clk_i) begin
+    hold_q <= launch ? src_data_i : hold_q;
   end
 
   assign src_busy_o = busy;

@@ -107,6 +107,9 @@ module oxbow_ijtag_net
   // Resets: trst alone for the TAP-side network state; trst or rst_ni for the
   // TDRs and both ends of every crossing, so no crossing ever sees one end
   // reset without the other; rst_ni alone for the arbiter and the bus master.
+  // In clk_i trst clears the crossing ends only at an edge (through two flops),
+  // so the arbiter and the bus master, which keep clocking, see each crossed
+  // word whole, before or after the clear; rst_ni clears both at once.
   // ---------------------------------------------------------------------------
   logic trst_n;
   logic xrst_in_n;
@@ -128,10 +131,11 @@ module oxbow_ijtag_net
       .rst_no(xrst_tck_n)
   );
 
-  oxbow_rst_sync u_xrst_clk_sync (
-      .clk_i (clk_i),
-      .rst_ni(xrst_in_n),
-      .rst_no(xrst_clk_n)
+  oxbow_rst_join u_xrst_clk_join (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .sync_rst_ni(trst_ni),
+      .rst_no     (xrst_clk_n)
   );
 
   oxbow_rst_sync u_rst_clk_sync (
