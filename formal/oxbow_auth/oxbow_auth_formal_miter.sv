@@ -105,6 +105,10 @@ module oxbow_auth_formal_miter
   // programmed keys (NO_KEY clear in both)
   always @(*) begin
     if (init_q) assume (!trst_ni && !rst_ni && !por_ni);
+    // The crossings' data words have no reset (oxbow_xfer) and are read only
+    // after a launch writes them: the copies start with the same ones
+    if (init_q) assume (u_a.u_xfer.u_cmd_xfer.hold_q == u_b.u_xfer.u_cmd_xfer.hold_q);
+    if (init_q) assume (u_a.u_xfer.u_snap_xfer.hold_q == u_b.u_xfer.u_snap_xfer.hold_q);
     assume ((enables & (enables - 4'd1)) == '0);
     if (!init_q) assume (key_a_i == key_a_first_q);
     if (!init_q) assume (key_b_i == key_b_first_q);
