@@ -125,7 +125,8 @@ one of the four is high at an edge.
 ====================
 
 Every reset goes through its own ``oxbow_rst_sync`` (asynchronous assert,
-release after two rising edges of its clock).
+release after two rising edges of its clock), xrst_clk_n through
+``oxbow_rst_join``.
 
 ============= ======= =============================== ==========================
 reset         clock   source                          resets
@@ -133,8 +134,8 @@ reset         clock   source                          resets
 xrst_tck_n    tck_i   trst_ni AND rst_ni AND por_ni   auth_tdr, unlock, the
                                                       tck_i end of both
                                                       crossings
-xrst_clk_n    clk_i   trst_ni AND rst_ni AND por_ni   protocol, present, the
-                                                      clk_i end of both
+xrst_clk_n    clk_i   por_ni; trst_ni AND rst_ni      protocol, present, the
+                      through two clk_i flops         clk_i end of both
                                                       crossings
 por_clk_n     clk_i   por_ni                          guard; the protocol's
                                                       last challenge word
@@ -142,7 +143,14 @@ por_clk_n     clk_i   por_ni                          guard; the protocol's
 ============= ======= =============================== ==========================
 
 Both ends of each crossing share one reset source, so a toggle handshake never
-sees one end reset and the other not. trst_ni or rst_ni drops any command in
+sees one end reset and the other not. por_ni clears both ends at once;
+trst_ni or rst_ni clears the tck_i end at once and the clk_i end at a clk_i
+edge: the first clk_i edge that samples it low captures it, the clk_i end
+clears at the second. So the guard and the last challenge word (por_ni
+alone), which keep clocking, sample the verdict pulses and the protocol state
+before or after the clear, never half cleared. trst_ni and rst_ni stay low for
+at least two periods of a running clk_i (40 ns at 50 MHz), so the clk_i end
+clears before the tck_i end releases. trst_ni or rst_ni drops any command in
 flight, the SSAK, the challenge and the open mask; they leave the failure
 count, the back-off, the lockout and the last challenge word untouched, so
 resetting between guesses does not speed up a brute-force search and does
@@ -563,7 +571,9 @@ oxbow_auth at the default parameters (tasks prove_default), at the minimum
 prove_min) and at the maximum (SEG_W 32, MAX_FAIL 15, BACKOFF_BASE 65535,
 ENTROPY_TIMEOUT 65535; prove_max), with tck_i and clk_i free (multiclock:
 any ratio, either clock stopped), the scan port, the entropy source and the
-three resets free (all low in the first step), key_i a free constant:
+three resets free (all low in the first step; for (a) and (b) trst_ni AND
+rst_ni rise only while xrst_clk_n is low, the rule of section 4), key_i a
+free constant:
 
 ============================ ==================================================
 property                     statement and proof

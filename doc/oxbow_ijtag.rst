@@ -286,7 +286,8 @@ AUTH mode adds oxbow_auth's own three synchronizers (``doc/oxbow_auth.rst``
 section 4): it takes the network's ``trst_ni``, ``rst_ni`` and ``por_ni`` pins
 and ``tck_i``/``clk_i`` directly. Its TDR, unlock bits and the tck_i ends of
 its crossings are reset by trst_ni AND rst_ni AND por_ni in tck_i, its
-protocol, cipher and the clk_i ends by the same AND in clk_i, its guard
+protocol, cipher and the clk_i ends by por_ni and, at a clk_i edge through two
+flops, by trst_ni AND rst_ni in clk_i, its guard
 (failure count, back-off, lockout) and last challenge word by por_ni alone
 in clk_i. So in AUTH mode rst_ni alone closes every lockable segment too (the
 unlock bits reset), unlike key_lock, which trst alone resets.

@@ -1,6 +1,7 @@
 rtl/oxbow_auth/oxbow_auth_pkg.sv
 rtl/common/oxbow_sync_cell.sv
 rtl/common/oxbow_rst_sync.sv
+rtl/common/oxbow_rst_join.sv
 rtl/common/oxbow_xfer.sv
 rtl/oxbow_auth/oxbow_auth_present.sv
 rtl/oxbow_auth/oxbow_auth_guard.sv

@@ -39,10 +39,10 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-defaults: read_slang -D SYNTHESIS -D FORMAL --top oxbow_auth_formal_miter oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_miter.sv
-min: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=1 -G MAX_FAIL=1 -G BACKOFF_BASE=1 -G ENTROPY_TIMEOUT=16 -G RELOCK_ON_TLR=0 --top oxbow_auth_formal_miter oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_miter.sv
-max: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=32 -G MAX_FAIL=15 -G BACKOFF_BASE=65535 -G ENTROPY_TIMEOUT=65535 --top oxbow_auth_formal_miter oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_miter.sv
-cover: read_slang -D SYNTHESIS -D FORMAL --top oxbow_auth_formal_miter oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_miter.sv
+defaults: read_slang -D SYNTHESIS -D FORMAL --top oxbow_auth_formal_miter oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_miter.sv
+min: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=1 -G MAX_FAIL=1 -G BACKOFF_BASE=1 -G ENTROPY_TIMEOUT=16 -G RELOCK_ON_TLR=0 --top oxbow_auth_formal_miter oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_miter.sv
+max: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=32 -G MAX_FAIL=15 -G BACKOFF_BASE=65535 -G ENTROPY_TIMEOUT=65535 --top oxbow_auth_formal_miter oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_miter.sv
+cover: read_slang -D SYNTHESIS -D FORMAL --top oxbow_auth_formal_miter oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_miter.sv
 prep -top oxbow_auth_formal_miter
 
 [files]
@@ -50,6 +50,7 @@ rtl/oxbow_auth/oxbow_auth_pkg.sv
 rtl/common/oxbow_assert.svh
 rtl/common/oxbow_sync_cell.sv
 rtl/common/oxbow_rst_sync.sv
+rtl/common/oxbow_rst_join.sv
 rtl/common/oxbow_xfer.sv
 rtl/oxbow_auth/oxbow_auth_present.sv
 rtl/oxbow_auth/oxbow_auth_guard.sv

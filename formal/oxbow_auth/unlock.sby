@@ -1,7 +1,11 @@
 # Properties (a) and (b) of the specification (section 13) over the whole
 # oxbow_auth (formal/oxbow_auth/oxbow_auth_formal_top.sv) with tck_i and
 # clk_i free (multiclock: any ratio, either clock stopped), free scan port,
-# entropy and resets (all low in the first step), a constant free key_i:
+# entropy and resets (all low in the first step; trst_ni AND rst_ni rise
+# only while xrst_clk_n is low, the integration rule of the specification's
+# section 4, and the helpers that relate the two ends' toggles wait while the
+# tck_i end is in reset and the clk_i end not yet cleared), a constant free
+# key_i:
 # (a) a_open_needs_match: no unlock bit rises unless a matched verdict for a
 #     configuration holding its segment came after the last LOAD_CONFIG
 #     reached the protocol (refused or not) and after the last reset;
@@ -42,10 +46,10 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-defaults: read_slang -D SYNTHESIS -D FORMAL --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
-min: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=1 -G MAX_FAIL=1 -G BACKOFF_BASE=1 -G ENTROPY_TIMEOUT=16 -G RELOCK_ON_TLR=0 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
-max: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=32 -G MAX_FAIL=15 -G BACKOFF_BASE=65535 -G ENTROPY_TIMEOUT=65535 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -G MAX_FAIL=1 -G BACKOFF_BASE=1 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
+defaults: read_slang -D SYNTHESIS -D FORMAL --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
+min: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=1 -G MAX_FAIL=1 -G BACKOFF_BASE=1 -G ENTROPY_TIMEOUT=16 -G RELOCK_ON_TLR=0 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
+max: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=32 -G MAX_FAIL=15 -G BACKOFF_BASE=65535 -G ENTROPY_TIMEOUT=65535 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -G MAX_FAIL=1 -G BACKOFF_BASE=1 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
 prep -top oxbow_auth_formal_top
 
 [files]
@@ -53,6 +57,7 @@ rtl/oxbow_auth/oxbow_auth_pkg.sv
 rtl/common/oxbow_assert.svh
 rtl/common/oxbow_sync_cell.sv
 rtl/common/oxbow_rst_sync.sv
+rtl/common/oxbow_rst_join.sv
 rtl/common/oxbow_xfer.sv
 rtl/oxbow_auth/oxbow_auth_present.sv
 rtl/oxbow_auth/oxbow_auth_guard.sv

@@ -56,14 +56,18 @@ module oxbow_auth
 
   // ---------------------------------------------------------------------------
   // Resets: both ends of each crossing share trst AND rst AND por; the guard
-  // has the power-on reset alone
+  // has the power-on reset alone. In clk_i trst and rst clear only at an edge
+  // (through two flops), so the guard and the last challenge word, which
+  // keep clocking, never sample a verdict or state half cleared.
   // ---------------------------------------------------------------------------
   logic any_rst_n;
+  logic sys_rst_n;
   logic xrst_tck_n;
   logic xrst_clk_n;
   logic por_clk_n;
 
   assign any_rst_n = trst_ni && rst_ni && por_ni;
+  assign sys_rst_n = trst_ni && rst_ni;
 
   oxbow_rst_sync u_xrst_tck (
       .clk_i (tck_i),
@@ -71,10 +75,11 @@ module oxbow_auth
       .rst_no(xrst_tck_n)
   );
 
-  oxbow_rst_sync u_xrst_clk (
-      .clk_i (clk_i),
-      .rst_ni(any_rst_n),
-      .rst_no(xrst_clk_n)
+  oxbow_rst_join u_xrst_clk (
+      .clk_i      (clk_i),
+      .rst_ni     (por_ni),
+      .sync_rst_ni(sys_rst_n),
+      .rst_no     (xrst_clk_n)
   );
 
   oxbow_rst_sync u_por_clk (
