@@ -73,18 +73,30 @@ module oxbow_auth_formal_top
 
   // trst_ni AND rst_ni reach the clk_i end only at a clk_i edge; an
   // integrator keeps them low until that end is cleared (specification,
-  // section 4), so the tck_i end never leaves reset before it. bad_rise_q:
+  // section 4), so the tck_i end never leaves reset before it. bad_rise:
   // they rose with the clk_i end out of reset (excluded below)
   logic sys_rst_n;
-  logic bad_rise_q = 1'b0;
+  logic bad_rise;
   logic join_meta;
   logic join_sync;
   assign sys_rst_n = trst_ni && rst_ni;
   assign join_meta = u_dut.u_xrst_clk.u_sync.meta_q;
   assign join_sync = u_dut.u_xrst_clk.u_sync.sync_q;
+`ifdef OXB_FORMAL_ONE_CLOCK
+  // One clock (cover task): every flop steps at once, so a rise is seen
+  // against the step before
+  logic sys_rst_prev_q = 1'b0;
+  always_ff @(posedge clk_i) begin
+    sys_rst_prev_q <= sys_rst_n;
+  end
+  assign bad_rise = !sys_rst_prev_q && sys_rst_n && u_dut.xrst_clk_n;
+`else
+  logic bad_rise_q = 1'b0;
   always_ff @(posedge sys_rst_n) begin
     bad_rise_q <= u_dut.xrst_clk_n;
   end
+  assign bad_rise = bad_rise_q;
+`endif
 
   // Every reset in the first step, free afterwards; the 1687 port raises at
   // most one of the four enables (specification, section 3)
@@ -92,7 +104,7 @@ module oxbow_auth_formal_top
     if (init_q) assume (!trst_ni && !rst_ni && !por_ni);
     assume ((enables & (enables - 4'd1)) == '0);
     if (!init_q) assume (key_i == key_first_q);
-    assume (!bad_rise_q);
+    assume (!bad_rise);
     assume (!(join_sync && !join_meta && sys_rst_n));
   end
 

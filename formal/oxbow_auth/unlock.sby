@@ -49,7 +49,7 @@ cover: smtbmc yices
 defaults: read_slang -D SYNTHESIS -D FORMAL --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
 min: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=1 -G MAX_FAIL=1 -G BACKOFF_BASE=1 -G ENTROPY_TIMEOUT=16 -G RELOCK_ON_TLR=0 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
 max: read_slang -D SYNTHESIS -D FORMAL -G SEG_W=32 -G MAX_FAIL=15 -G BACKOFF_BASE=65535 -G ENTROPY_TIMEOUT=65535 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -G MAX_FAIL=1 -G BACKOFF_BASE=1 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D OXB_FORMAL_ONE_CLOCK -G MAX_FAIL=1 -G BACKOFF_BASE=1 --top oxbow_auth_formal_top oxbow_auth_pkg.sv oxbow_sync_cell.sv oxbow_rst_sync.sv oxbow_rst_join.sv oxbow_xfer.sv oxbow_auth_present.sv oxbow_auth_guard.sv oxbow_auth_protocol.sv oxbow_auth_xfer.sv oxbow_auth_tdr.sv oxbow_auth_unlock.sv oxbow_auth.sv oxbow_auth_formal_top.sv
 prep -top oxbow_auth_formal_top
 
 [files]
