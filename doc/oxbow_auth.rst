@@ -146,7 +146,7 @@ Both ends of each crossing share one reset source, so a toggle handshake never
 sees one end reset and the other not. por_ni clears both ends at once;
 trst_ni or rst_ni clears the tck_i end at once and the clk_i end at a clk_i
 edge: the first clk_i edge that samples it low captures it, the clk_i end
-clears at the second. So the guard and the last challenge word (por_ni
+(and ``entropy_req_o`` with it) clears at the second. So the guard and the last challenge word (por_ni
 alone), which keep clocking, sample the verdict pulses and the protocol state
 before or after the clear, never half cleared. trst_ni and rst_ni stay low for
 at least two periods of a running clk_i (40 ns at 50 MHz), so the clk_i end
