@@ -1,6 +1,6 @@
 // oxbow_frame_sched: sync detection, frame start (accept, ignore early,
-// free-run), frame counter and the timebase of slots and steps. The only
-// counter of time in the block.
+// free-run, deferred past the previous frame's last report), frame counter and
+// the timebase of slots and steps. The only counter of time in the block.
 module oxbow_frame_sched
   import oxbow_monitor_pkg::*;
 #(
@@ -31,6 +31,8 @@ module oxbow_frame_sched
   localparam int unsigned C_PUSH_OFS = c_push_ofs(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
   localparam int unsigned C_PUSH_DLY = c_push_dly(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
   localparam int unsigned C_TRIM_UPD = C_PUSH_OFS;
+  localparam int unsigned C_SLOT_DONE = c_slot_done(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned FRAME_CYC = frame_cyc(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
   localparam int unsigned FRAME_BUSY = frame_busy(
       NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
   );
@@ -45,6 +47,9 @@ module oxbow_frame_sched
   // and saturates, so it never wraps into a false deadline.
   // ---------------------------------------------------------------------------
   localparam logic [PERIOD_W-1:0] SAMPLE_T_MAX = '1;
+  // Frames are spaced by the slots' length: a frame referenced at t >=
+  // FRAME_CYC connects its slot 0 at or after the current frame's last slot
+  localparam logic [PERIOD_W-1:0] SPACING_T = PERIOD_W'(FRAME_CYC);
   localparam logic [PERIOD_W-1:0] BUSY_T = PERIOD_W'(FRAME_BUSY);
   // after the act edge (t = SYNC_LAT) of a new frame: sample edge t = 1
   localparam logic [PERIOD_W-1:0] SAMPLE_T_NEW = PERIOD_W'(SYNC_LAT - 1);
@@ -63,6 +68,8 @@ module oxbow_frame_sched
   localparam logic [SLOT_CYC_W-1:0] CYC_PRE_PUSH_OFS = SLOT_CYC_W'(C_PUSH_OFS - 1);
   localparam logic [SLOT_CYC_W-1:0] CYC_PRE_PUSH_DLY = SLOT_CYC_W'(C_PUSH_DLY - 1);
   localparam logic [SLOT_CYC_W-1:0] CYC_PRE_TRIM_UPD = SLOT_CYC_W'(C_TRIM_UPD - 1);
+  localparam logic [SLOT_CYC_W-1:0] CYC_PRE_SLOT_DONE = SLOT_CYC_W'(C_SLOT_DONE - 1);
+  localparam logic [SLOT_CYC_W-1:0] CYC_SLOT_DONE = SLOT_CYC_W'(C_SLOT_DONE);
   localparam logic [STEP_CYC_W-1:0] STEP_CYC_LAST = STEP_CYC_W'(STEP_CYC - 1);
   localparam logic [STEP_IDX_W-1:0] STEP_IDX_LAST = STEP_IDX_W'(STEPS - 1);
   localparam logic [CH_W-1:0] SLOT_IDX_LAST = CH_W'(NUM_CH - 1);
@@ -107,6 +114,8 @@ module oxbow_frame_sched
   logic no_ref_q;
   logic free_pend_d;  // the frame being started is a free-running one
   logic free_pend_q;
+  logic start_pend_d;  // a committed frame start waits for the last slot's report
+  logic start_pend_q;
   logic sync_missing_d;
   logic sync_missing_q;
   logic busy_d;
@@ -119,31 +128,60 @@ module oxbow_frame_sched
   logic [FRAME_NUM_W-1:0] frame_num_q;
 
   logic [PERIOD_W-1:0] period_clamped;
-  logic sample_busy;
+  logic sample_early;
   logic deadline;
   logic accept_sync;
   logic start_free;
   logic start_frame;
   logic start_virtual;
+  logic start_blocked;
+  logic start_deferred;
   logic slot0_start;
 
   timebase_t tb_d;
   timebase_t tb_q;
 
-  // P = max(FRAME_PERIOD, FRAME_BUSY)
-  assign period_clamped = (frame_period_i > BUSY_T) ? frame_period_i : BUSY_T;
+  // P = max(FRAME_PERIOD, FRAME_CYC)
+  assign period_clamped = (frame_period_i > SPACING_T) ? frame_period_i : SPACING_T;
 
-  // The sample edge of the sync seen now lay in a busy window
-  assign sample_busy = real_frame_q && (sample_t_q < BUSY_T);
+  // The sample edge of the sync seen now lay less than FRAME_CYC after the
+  // current frame's reference edge
+  assign sample_early = real_frame_q && (sample_t_q < SPACING_T);
   // Greater-or-equal: a period shortened while waiting starts the frame at
   // once instead of waiting for a wrap
   assign deadline = !no_ref_q && (sample_t_q >= period_clamped);
 
-  assign accept_sync = sync_rise && !sample_busy && enable_i;
+  assign accept_sync = sync_rise && !sample_early && enable_i;
   assign start_free = deadline && enable_i && !accept_sync;
   assign start_frame = accept_sync || start_free;
   assign start_virtual = no_ref_q && enable_i && !accept_sync;
   assign slot0_start = real_frame_q && !no_ref_q && (sample_t_q == SAMPLE_T_SLOT0);
+
+  // ---------------------------------------------------------------------------
+  // Frame-start edge. A frame committed now (its t = SYNC_LAT is the coming
+  // edge) starts at t = T_FRAME_START, the edge after that, unless that edge
+  // lies in a slot of the previous frame before its last slot has pushed its
+  // records: that slot still uses the active bank, the frame number and
+  // FREE_RUN. The start is then held pending and taken at the last slot's
+  // c = C_SLOT_DONE. tb_q describes the coming edge, so the edge after it is
+  // in such a slot when tb_q is in a slot other than the last, in the last
+  // slot before c = C_SLOT_DONE - 1, or when slot 0 of the previous frame is
+  // loaded now. Compares only, no adder in the path.
+  // ---------------------------------------------------------------------------
+  assign start_blocked = slot0_start || (tb_q.in_slot && ((tb_q.slot_idx != SLOT_IDX_LAST)
+                                                           || (tb_q.slot_cyc < CYC_PRE_SLOT_DONE)));
+  // The edge after the coming one is c = C_SLOT_DONE of the last slot
+  assign start_deferred = start_pend_q && tb_q.in_slot && (tb_q.slot_idx == SLOT_IDX_LAST)
+                        && (tb_q.slot_cyc == CYC_PRE_SLOT_DONE);
+
+  always_comb begin
+    start_pend_d = start_pend_q;
+    if (start_frame) begin
+      start_pend_d = start_blocked;
+    end else if (start_deferred) begin
+      start_pend_d = 1'b0;
+    end
+  end
 
   always_comb begin
     sample_t_d   = sample_t_q;
@@ -161,8 +199,10 @@ module oxbow_frame_sched
     end
   end
 
-  // RUNNING: from the frame-start edge (t = T_FRAME_START) to the edge
-  // t = FRAME_BUSY + SYNC_LAT, the end of the busy window as seen here
+  // RUNNING: from the frame-start edge to the edge t = FRAME_BUSY + SYNC_LAT,
+  // the end of the busy window as seen here. A frame committed inside the
+  // previous busy window restarts the lagged time before that end, so RUNNING
+  // stays high into the new frame.
   always_comb begin
     if (tb_q.frame_start) begin
       busy_d = 1'b1;
@@ -196,15 +236,8 @@ module oxbow_frame_sched
   always_comb begin
     tb_d = '0;
     tb_d.phase = PH_IDLE;
-    tb_d.frame_start = start_frame;
-    if (tb_q.in_slot && (tb_q.slot_cyc == CYC_LAST)) begin
-      if (tb_q.slot_idx != SLOT_IDX_LAST) begin
-        tb_d.in_slot = 1'b1;
-        tb_d.phase = PH_CONNECT;
-        tb_d.slot_idx = tb_q.slot_idx + CH_W'(1);
-        tb_d.connect = 1'b1;
-      end
-    end else if (tb_q.in_slot) begin
+    tb_d.frame_start = (start_frame && !start_blocked) || start_deferred;
+    if (tb_q.in_slot && (tb_q.slot_cyc != CYC_LAST)) begin
       tb_d.in_slot = 1'b1;
       tb_d.phase = tb_q.phase;
       tb_d.slot_idx = tb_q.slot_idx;
@@ -242,7 +275,15 @@ module oxbow_frame_sched
       tb_d.push_ofs = (tb_q.slot_cyc == CYC_PRE_PUSH_OFS);
       tb_d.push_dly = (tb_q.slot_cyc == CYC_PRE_PUSH_DLY);
       tb_d.trim_upd = (tb_q.slot_cyc == CYC_PRE_TRIM_UPD);
+    end else if (tb_q.in_slot && (tb_q.slot_idx != SLOT_IDX_LAST)) begin
+      tb_d.in_slot = 1'b1;
+      tb_d.phase = PH_CONNECT;
+      tb_d.slot_idx = tb_q.slot_idx + CH_W'(1);
+      tb_d.connect = 1'b1;
     end else if (slot0_start) begin
+      // Outside a slot, or at the last cycle of the previous frame's last
+      // slot: a frame referenced FRAME_CYC after the previous one connects
+      // its slot 0 at the edge right after that slot
       tb_d.in_slot = 1'b1;
       tb_d.phase   = PH_CONNECT;
       tb_d.connect = 1'b1;
@@ -255,6 +296,7 @@ module oxbow_frame_sched
       real_frame_q <= 1'b0;
       no_ref_q <= 1'b1;
       free_pend_q <= 1'b0;
+      start_pend_q <= 1'b0;
       sync_missing_q <= 1'b0;
       busy_q <= 1'b0;
       free_run_q <= 1'b0;
@@ -266,6 +308,7 @@ module oxbow_frame_sched
       real_frame_q <= real_frame_d;
       no_ref_q <= no_ref_d;
       free_pend_q <= free_pend_d;
+      start_pend_q <= start_pend_d;
       sync_missing_q <= sync_missing_d;
       busy_q <= busy_d;
       free_run_q <= free_run_d;
@@ -287,7 +330,7 @@ module oxbow_frame_sched
       };
   // Set in the status register at the act edge t_s + SYNC_LAT; both terms
   // are flops, so the pulse is short and glitch-free at the next edge
-  assign sync_early_o = sync_rise && sample_busy;
+  assign sync_early_o = sync_rise && sample_early;
   assign sync_missing_o = sync_missing_q;
 
   // ---------------------------------------------------------------------------
@@ -328,9 +371,35 @@ module oxbow_frame_sched
   // The last step ends exactly at the disconnect
   `OXB_ASSERT_IMPL(a_last_step_position, tb_o.step_start && (tb_o.step_idx == STEP_IDX_LAST),
                    tb_o.slot_cyc == SLOT_CYC_W'(C_DISCONNECT - STEP_CYC), clk_i, rst_ni)
-  // A frame only starts after the previous frame's slots have all ended: the
-  // busy window that acceptance and the deadline wait for covers every slot
-  `OXB_ASSERT_IMPL(a_start_when_idle, start_frame, !tb_q.in_slot, clk_i, rst_ni)
+  // A frame-start edge lies outside any slot or in the tail of a last slot,
+  // after its records are pushed: no slot sees its bank, frame number or
+  // FREE_RUN change before it has reported
+  `OXB_ASSERT_IMPL(
+      a_start_after_report, tb_o.frame_start,
+      !tb_o.in_slot || ((tb_o.slot_idx == SLOT_IDX_LAST) && (tb_o.slot_cyc >= CYC_SLOT_DONE)),
+      clk_i, rst_ni)
+  // Slot 0 is loaded only after the previous frame's last slot: outside a
+  // slot or at that slot's last cycle (the slot-0 branch would drop it else)
+  `OXB_ASSERT_IMPL(
+      a_slot0_after_slots, slot0_start,
+      !tb_q.in_slot || ((tb_q.slot_idx == SLOT_IDX_LAST) && (tb_q.slot_cyc == CYC_LAST)), clk_i,
+      rst_ni)
+  // A pending start is never lost: it waits in a slot of the previous frame
+  // not past the last slot's report, so the timebase reaches its firing edge,
+  // and that comes before the new frame's slot 0 and before any further commit
+  `OXB_ASSERT_IMPL(
+      a_pending_in_slot, start_pend_q,
+      tb_q.in_slot && ((tb_q.slot_idx != SLOT_IDX_LAST) || (tb_q.slot_cyc < CYC_SLOT_DONE)), clk_i,
+      rst_ni)
+  `OXB_ASSERT_IMPL(a_pending_before_slot0, slot0_start, !start_pend_q, clk_i, rst_ni)
+  `OXB_ASSERT_IMPL(a_commit_not_pending, start_frame, !start_pend_q, clk_i, rst_ni)
+  // The previous frame's slot 0 is loaded from the lagged time, so it must be
+  // loaded by the time a new frame restarts that time: a frame referenced at
+  // t >= SYNC_OFS - T_FRAME_START. Frames spaced by FRAME_CYC meet this when
+  // FRAME_CYC >= SYNC_OFS - T_FRAME_START (all five test configurations do;
+  // the parameter ranges alone do not guarantee it)
+  `OXB_ASSERT_IMPL(a_commit_after_slot0, start_frame && real_frame_q, sample_t_q >= SAMPLE_T_SLOT0,
+                   clk_i, rst_ni)
   `OXB_ASSERT_ONEHOT0(a_state_exclusive, {frame_o.busy, frame_o.stopped}, clk_i, rst_ni)
   `OXB_ASSERT_NEXT(a_free_run_at_frame_start, !tb_o.frame_start, $stable(frame_o.free_run), clk_i,
                    rst_ni)
@@ -343,6 +412,11 @@ module oxbow_frame_sched
   `OXB_COVER(c_sync_early, sync_early_o, clk_i, rst_ni)
   `OXB_COVER(c_sync_missing, start_free, clk_i, rst_ni)
   `OXB_COVER(c_sync_at_deadline, accept_sync && deadline, clk_i, rst_ni)
+  `OXB_COVER(c_sync_at_frame_cyc, accept_sync && real_frame_q && (sample_t_q == SPACING_T), clk_i,
+             rst_ni)
+  `OXB_COVER(c_start_deferred, start_deferred, clk_i, rst_ni)
+  `OXB_COVER(c_free_run_at_frame_cyc, start_free && (sample_t_q == SPACING_T), clk_i, rst_ni)
+  `OXB_COVER(c_slot0_at_last_cycle, slot0_start && tb_q.in_slot, clk_i, rst_ni)
   `OXB_COVER(c_stopped, frame_o.stopped, clk_i, rst_ni)
 
 endmodule

@@ -25,10 +25,14 @@ package oxbow_monitor_pkg;
   // Report events, slot cycles after the disconnect
   localparam int unsigned PUSH_OFS_AFTER = 4;  // offset record push, trim update
   localparam int unsigned PUSH_DLY_AFTER = 5;  // delay record push
+  // First edge after the delay record push: the slot has reported, and the
+  // next frame's start may land here at the earliest
+  localparam int unsigned SLOT_DONE_AFTER = PUSH_DLY_AFTER + 1;
 
   // Synchronizer latency absorbed by frame_sched: it acts on a sync sampled
   // at t = 0 at edge t = SYNC_LAT; the frame-start edge (shadow transfer,
-  // frame number) is t = T_FRAME_START.
+  // frame number) is t = T_FRAME_START, or later while the previous frame's
+  // last slot has not pushed its records (its slot cycle C_SLOT_DONE).
   localparam int unsigned SYNC_LAT = 2;
   localparam int unsigned T_FRAME_START = SYNC_LAT + 1;
 
@@ -64,6 +68,11 @@ package oxbow_monitor_pkg;
   function automatic int unsigned c_push_dly(int unsigned dac_bits, int unsigned settle_cyc,
                                              int unsigned sm_settings);
     return c_disconnect(dac_bits, settle_cyc, sm_settings) + PUSH_DLY_AFTER;
+  endfunction
+
+  function automatic int unsigned c_slot_done(int unsigned dac_bits, int unsigned settle_cyc,
+                                              int unsigned sm_settings);
+    return c_disconnect(dac_bits, settle_cyc, sm_settings) + SLOT_DONE_AFTER;
   endfunction
 
   function automatic int unsigned frame_cyc(int unsigned num_ch, int unsigned dac_bits,
@@ -204,7 +213,8 @@ package oxbow_monitor_pkg;
   // n+1 describes edge n+1, so a unit that registers on a strobe acts exactly
   // at the scheduled edge. The step fields are zero outside the search phase.
   typedef struct packed {
-    logic                  frame_start;  // edge t = T_FRAME_START of a new frame
+    logic                  frame_start;  // frame-start edge: t = T_FRAME_START, or C_SLOT_DONE of
+                                         // the previous frame's last slot if that is later
     logic                  in_slot;      // edge lies in a slot (slot_idx, slot_cyc valid)
     slot_phase_e           phase;
     logic [CH_W-1:0]       slot_idx;     // slot k = channel k
