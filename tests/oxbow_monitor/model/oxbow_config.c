@@ -39,6 +39,7 @@ int oxm_model_configure(int num_ch, int dac_bits, int settle_cyc, int sm_setting
   cfg->frame_busy = sync_ofs + cfg->frame_cyc;
   cfg->c_push_ofs = cfg->c_disconnect + 4;
   cfg->c_push_dly = cfg->c_disconnect + 5;
+  cfg->c_slot_done = cfg->c_push_dly + 1;
   cfg->dm_timeout_max = cfg->c_disconnect - 2;
 
   cfg->dac_full = (1 << dac_bits) - 1;

@@ -32,6 +32,7 @@ typedef struct {
   int c_disconnect;
   int c_push_ofs;
   int c_push_dly;
+  int c_slot_done; /* C_PUSH_DLY + 1: a slot's records are pushed (4.3) */
   int dm_timeout_max;
   int dac_full;
   int tdc_full;

@@ -3,17 +3,12 @@
  * call of oxm_ref_edge() is one rising edge of clk_i and computes the state
  * held after it from the state held before it and the inputs sampled at it. */
 #include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "oxbow_model.h"
 #include "oxbow_model_params.h"
-
-/* frame_sched states (4.3). STARTING is the edge t = 2 at which a frame was
- * accepted; the frame is committed and its frame-start edge is the next. */
-#define FS_STOPPED 0
-#define FS_WAIT 1
-#define FS_STARTING 2
-#define FS_BUSY 3
 
 /* Register map (9.3), word addresses */
 #define A_ID 0x00
@@ -85,11 +80,18 @@ typedef struct {
   int finish_ff1;
   int finish_ff2;
 
-  /* frame_sched (4.3, 4.4) */
-  int fs_state;
+  /* frame_sched (4.3, 4.4): the current frame (real or the virtual one after
+   * reset or STOPPED) and the tail of the previous frame, whose last slot and
+   * busy window run on after the current frame's reference edge. */
+  int stopped;
+  int cur_valid;     /* a frame is in progress (not STOPPED) */
   int virtual_frame; /* the WAIT after reset or STOPPED: no slots, no busy window */
   int frame_t;       /* frame time of the last edge */
+  int cur_fs_t;      /* frame-start edge of the current frame */
+  int cur_started;   /* that edge has passed */
   int start_free_run;
+  int tail_valid;
+  int tail_t; /* the previous frame's time of the last edge */
   int free_run;
   int frame_num;
 
@@ -188,7 +190,7 @@ static void ref_reset(void) {
   ref_cfg_reset(&ref.shadow);
   ref_cfg_reset(&ref.active);
   ref.enable = 1;
-  ref.fs_state = FS_WAIT;
+  ref.cur_valid = 1;
   ref.virtual_frame = 1;
   ref.frame_t = OXM_T_FRAME_START - 1;
   ref.rst_edges = 0;
@@ -208,79 +210,135 @@ static int ref_has_run(void) { return ref.rst_edges > RST_SYNC_EDGES; }
 
 /* ------------------------------------------------------- frame_sched ---- */
 
-static void fs_start_frame(int free_run) {
-  ref.fs_state = FS_STARTING;
-  ref.frame_t = OXM_SYNC_LAT;
-  ref.virtual_frame = 0;
-  ref.start_free_run = free_run;
+/* Frame start of a frame whose reference edge is at t = t_r of the previous
+ * (real) frame: t = 3, or the previous frame's last slot's edge
+ * c = C_SLOT_DONE when that slot has not pushed its records by then (4.3). */
+static int fs_start_edge(int t_r) {
+  int tail_done = oxm_cfg.frame_busy - (oxm_cfg.slot_cyc - oxm_cfg.c_slot_done) - t_r;
+  return tail_done > OXM_T_FRAME_START ? tail_done : OXM_T_FRAME_START;
 }
 
-/* WAIT (4.3): clearing ENABLE stops at once; a sync wins over the deadline. */
-static void fs_wait_edge(const ref_state_t *prev, int t_edge, int sync_rise) {
-  int period = prev->active.frame_period > oxm_cfg.frame_busy ? prev->active.frame_period : oxm_cfg.frame_busy;
-  int t_sample = t_edge - OXM_SYNC_LAT;
-  if (!prev->enable) {
-    ref.fs_state = FS_STOPPED;
-    ref.virtual_frame = 0;
-    ref.frame_t = -1;
-  } else if (sync_rise) {
-    fs_start_frame(0);
-  } else if (t_sample >= period) {
-    /* No sync sampled at t = FRAME_BUSY .. P-1: the edge t = P is the
-     * reference edge of a free-running frame; acted on at its t = 2. */
-    fs_start_frame(1);
-  } else {
-    ref.fs_state = FS_WAIT;
-    ref.frame_t = t_edge;
+/* LIVE.RUNNING after the edge: a frame between its frame-start edge and
+ * t = FRAME_BUSY + 1, the current one or the previous one's tail (4.3). */
+static int fs_running(const ref_state_t *state) {
+  int cur_busy = state->cur_valid && !state->virtual_frame && state->cur_started &&
+                 state->frame_t <= oxm_cfg.frame_busy + OXM_SYNC_LAT - 1;
+  int tail_busy = state->tail_valid && state->tail_t <= oxm_cfg.frame_busy + OXM_SYNC_LAT - 1;
+  return cur_busy || tail_busy;
+}
+
+/* A frame accepted at this edge, its t = 2, with its reference edge at
+ * t = t_r of the current frame. A real current frame still in its busy window
+ * goes on as the tail: its remaining slots, records and busy window. */
+static void fs_accept(const ref_state_t *prev, int t_r, int free_run) {
+  int t_edge = t_r + OXM_SYNC_LAT;
+  ref.tail_valid = 0;
+  ref.cur_fs_t = OXM_T_FRAME_START;
+  if (prev->cur_valid && !prev->virtual_frame) {
+    /* spec reading: the specification describes two frames at a time (the
+     * current one's tail and the new one). A frame accepted while an older
+     * tail is still busy, or before the current frame has started (only
+     * possible where FRAME_CYC < SYNC_OFS), is outside it: the model stops. */
+    if (prev->tail_valid && prev->tail_t + 1 <= oxm_cfg.frame_busy + OXM_SYNC_LAT - 1) {
+      fprintf(stderr, "%%Error: oxbow C model: a third frame overlaps (FRAME_CYC %d, SYNC_OFS %d)\n",
+              oxm_cfg.frame_cyc, oxm_cfg.sync_ofs);
+      exit(1);
+    }
+    if (!prev->cur_started) {
+      fprintf(stderr, "%%Error: oxbow C model: a frame accepted before the current one started\n");
+      exit(1);
+    }
+    if (t_edge <= oxm_cfg.frame_busy + OXM_SYNC_LAT - 1) {
+      ref.tail_valid = 1;
+      ref.tail_t = t_edge;
+    }
+    ref.cur_fs_t = fs_start_edge(t_r);
   }
+  ref.cur_valid = 1;
+  ref.virtual_frame = 0;
+  ref.frame_t = OXM_SYNC_LAT;
+  ref.cur_started = 0;
+  ref.start_free_run = free_run;
 }
 
 /* One edge of frame_sched. It acts at edge x on the synchronized sync, i.e. on
  * the pin sampled at x - SYNC_LAT (4.1), so a frame accepted here has t = 2. */
 static void frame_sched_edge(const ref_state_t *prev, int sync_rise, ref_events_t *events) {
-  int t_edge = prev->frame_t + 1;
-  switch (prev->fs_state) {
-    case FS_STOPPED:
-      /* The edge that leaves STOPPED is t = 3 of the virtual frame; a sync
-       * acted on at that very edge is accepted (4.3). */
-      if (prev->enable && sync_rise) {
-        fs_start_frame(0);
-      } else if (prev->enable) {
-        ref.fs_state = FS_WAIT;
-        ref.virtual_frame = 1;
-        ref.frame_t = OXM_T_FRAME_START;
-      } else {
-        ref.frame_t = -1;
-      }
-      break;
-    case FS_STARTING:
-      /* spec reading: a frame accepted at t = 2 is committed; clearing ENABLE
-       * at that edge does not cancel it (the frame is BUSY from t = 0).
-       * Frame-start edge t = 3: frame number, FREE_RUN, SYNC_MISSING. A sync
-       * seen here was sampled at t = 1 of a free-running frame: early. */
-      if (sync_rise) events->status_set |= ST_SYNC_EARLY;
-      ref.fs_state = FS_BUSY;
-      ref.frame_t = t_edge;
-      ref.frame_num = (prev->frame_num + 1) & FRAME_NUM_MASK;
-      ref.free_run = prev->start_free_run;
-      if (prev->start_free_run) events->status_set |= ST_SYNC_MISSING;
-      events->frame_start = 1;
-      break;
-    case FS_BUSY:
-      if (t_edge < oxm_cfg.frame_busy + OXM_SYNC_LAT) {
-        /* Sampled at t - 2 < FRAME_BUSY: ignored and flagged, even with
-         * ENABLE low; timing untouched. */
-        if (sync_rise) events->status_set |= ST_SYNC_EARLY;
-        ref.frame_t = t_edge;
-      } else {
-        /* t = FRAME_BUSY + 2: the busy window ends (RUNNING falls) and the
-         * WAIT decisions are taken at this same edge. */
-        fs_wait_edge(prev, t_edge, sync_rise);
-      }
-      break;
-    default:
-      fs_wait_edge(prev, t_edge, sync_rise);
-      break;
+  int t_edge;
+  int t_sample;
+  int period;
+  int accepted = 0;
+
+  if (prev->stopped) {
+    /* The edge that leaves STOPPED is t = 3 of the virtual frame; a sync
+     * acted on at that very edge is accepted (4.3). */
+    if (prev->enable && sync_rise) {
+      ref.stopped = 0;
+      fs_accept(prev, 0, 0);
+    } else if (prev->enable) {
+      ref.stopped = 0;
+      ref.cur_valid = 1;
+      ref.virtual_frame = 1;
+      ref.cur_started = 0;
+      ref.frame_t = OXM_T_FRAME_START;
+    }
+    return;
+  }
+
+  t_edge = prev->frame_t + 1;
+  t_sample = t_edge - OXM_SYNC_LAT;
+  ref.frame_t = t_edge;
+  if (prev->tail_valid) {
+    ref.tail_t = prev->tail_t + 1;
+    /* t = FRAME_BUSY + 2 of the previous frame: its busy window has ended */
+    if (ref.tail_t > oxm_cfg.frame_busy + OXM_SYNC_LAT) ref.tail_valid = 0;
+  }
+
+  /* Frame-start edge: frame number, FREE_RUN, shadow transfer. */
+  if (!prev->virtual_frame && !prev->cur_started && t_edge == prev->cur_fs_t) {
+    ref.cur_started = 1;
+    ref.frame_num = (prev->frame_num + 1) & FRAME_NUM_MASK;
+    ref.free_run = prev->start_free_run;
+    events->frame_start = 1;
+  }
+  /* SYNC_MISSING at t = 3 of a free-running frame, deferred start or not. */
+  if (!prev->virtual_frame && prev->start_free_run && t_edge == OXM_T_FRAME_START)
+    events->status_set |= ST_SYNC_MISSING;
+
+  /* P = max(FRAME_PERIOD, FRAME_CYC) from the active bank. */
+  period = prev->active.frame_period > oxm_cfg.frame_cyc ? prev->active.frame_period : oxm_cfg.frame_cyc;
+  if (sync_rise) {
+    if (!prev->virtual_frame && t_sample < oxm_cfg.frame_cyc) {
+      /* Sampled at t < FRAME_CYC: ignored and flagged, even with ENABLE
+       * low; timing untouched. */
+      events->status_set |= ST_SYNC_EARLY;
+    } else if (prev->enable) {
+      fs_accept(prev, t_sample, 0);
+      accepted = 1;
+    }
+    /* spec reading: a sync at t >= FRAME_CYC with ENABLE low, while a frame
+     * is still busy, is ignored and flags nothing (like one while STOPPED). */
+  }
+  if (!accepted && prev->enable && t_sample >= period) {
+    /* No sync sampled at t = FRAME_CYC .. P-1: the edge t = P is the reference
+     * edge of a free-running frame, acted on at its t = 2.
+     * spec reading: where ENABLE was low at t = P + 2 (only possible inside a
+     * busy window) and is set again before the window ends, the free-running
+     * frame starts at the first edge with ENABLE set, its t = 2. */
+    fs_accept(prev, t_sample, 1);
+    accepted = 1;
+  }
+  /* ENABLE = 0: STOPPED at once while no frame is busy or committed (WAIT),
+   * else at the end of the busy window, t = FRAME_BUSY + 2. */
+  if (!accepted && !prev->enable) {
+    int committed = ref.cur_valid && !ref.virtual_frame && !ref.cur_started;
+    if (!fs_running(&ref) && !committed) {
+      ref.stopped = 1;
+      ref.cur_valid = 0;
+      ref.virtual_frame = 0;
+      ref.tail_valid = 0;
+      ref.frame_t = -1;
+    }
   }
 }
 
@@ -549,10 +607,10 @@ static void result_fifo_edge(ref_events_t *events, int aso_ready) {
 /* ------------------------------------------------------ slot schedule ---- */
 
 /* Everything that happens at an edge of a slot (4.2), on the active bank. */
-static void slot_edge(const ref_state_t *prev, int comp_seen, int finish_seen_mask, const int *dm_code,
+static void slot_edge(const ref_state_t *prev, int frame_t, int comp_seen, int finish_seen_mask, const int *dm_code,
                       ref_events_t *events) {
   const ref_cfg_t *cfg = &prev->active;
-  int slot_t = ref.frame_t - oxm_cfg.sync_ofs;
+  int slot_t = frame_t - oxm_cfg.sync_ofs;
   int channel = slot_t / oxm_cfg.slot_cyc;
   int slot_c = slot_t % oxm_cfg.slot_cyc;
   int ofs_enabled = (cfg->ofs_mask >> channel) & 1;
@@ -658,8 +716,7 @@ static uint32_t read_register(const ref_state_t *prev, int address) {
       value = (uint32_t)prev->irq_en;
       break;
     case A_LIVE:
-      value = (uint32_t)(prev->fs_state == FS_BUSY) | ((uint32_t)prev->free_run << 1) |
-              ((uint32_t)(prev->fs_state == FS_STOPPED) << 2);
+      value = (uint32_t)fs_running(prev) | ((uint32_t)prev->free_run << 1) | ((uint32_t)prev->stopped << 2);
       break;
     case A_FRAME_NUM:
       value = (uint32_t)prev->frame_num;
@@ -742,7 +799,7 @@ static void csr_edge(const ref_state_t *prev, int address, int read, int write, 
   /* Shadow transfer (9.2): at the frame-start edge and at every edge while
    * STOPPED, unless HOLD; it copies the shadow bank held before the edge, so
    * a write at this edge waits for the next transfer. */
-  if (!prev->hold && (events->frame_start || prev->fs_state == FS_STOPPED)) {
+  if (!prev->hold && (events->frame_start || prev->stopped)) {
     ref.active = prev->shadow;
     for (channel = 0; channel < oxm_cfg.num_ch; channel++) {
       if ((prev->preload_pending >> channel) & 1) ref.trim[channel] = prev->preload[channel];
@@ -816,8 +873,13 @@ void oxm_ref_edge(int rst_n, int sync, int avs_address, int avs_read, int avs_wr
   sync_rise = prev.sync_ff2 && !prev.sync_ff3;
 
   frame_sched_edge(&prev, sync_rise, &events);
-  if (ref.fs_state == FS_BUSY && ref.frame_t >= oxm_cfg.sync_ofs && ref.frame_t < oxm_cfg.frame_busy) {
-    slot_edge(&prev, prev.comp_ff2, prev.finish_ff2, dm_code, &events);
+  /* Slots of the previous frame's tail, else of the current frame; they
+   * never overlap (4.3). */
+  if (ref.tail_valid && ref.tail_t >= oxm_cfg.sync_ofs && ref.tail_t < oxm_cfg.frame_busy) {
+    slot_edge(&prev, ref.tail_t, prev.comp_ff2, prev.finish_ff2, dm_code, &events);
+  } else if (ref.cur_valid && !ref.virtual_frame && ref.frame_t >= oxm_cfg.sync_ofs &&
+             ref.frame_t < oxm_cfg.frame_busy) {
+    slot_edge(&prev, ref.frame_t, prev.comp_ff2, prev.finish_ff2, dm_code, &events);
   }
   result_fifo_edge(&events, aso_ready);
   csr_edge(&prev, avs_address, avs_read, avs_write, (uint32_t)avs_writedata, avs_byteenable, &events);
@@ -905,6 +967,6 @@ int oxm_ref_fifo_count(void) {
  * deadline counts; -1 in reset and while STOPPED. */
 int oxm_ref_frame_t(void) {
   ref_ensure_init();
-  if (!ref_has_run() || ref.fs_state == FS_STOPPED) return -1;
+  if (!ref_has_run() || ref.stopped) return -1;
   return ref.frame_t;
 }
