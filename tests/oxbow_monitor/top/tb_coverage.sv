@@ -41,7 +41,12 @@ module tb_coverage
 
   covergroup cg_sync;
     cp_sync: coverpoint cov_sync_kind {
-      bins early = {0}; bins accepted = {1}; bins missing = {2}; bins at_deadline = {3};
+      bins early = {0};
+      bins accepted = {1};
+      bins missing = {2};
+      bins at_deadline = {3};
+      bins in_tail = {4};
+      bins early_last = {5};
     }
   endgroup
 

@@ -1,7 +1,8 @@
 // tb_frame_tracker: an independent reading of section 4 (frame accept,
-// early sync, free-run deadline, STOPPED, shadow transfer of the registers
-// that shape timing) giving the reference edge of every frame and the
-// expected strobe, switch and monitor-enable waveforms.
+// early sync, free-run deadline, STOPPED, frame start deferred behind the
+// previous frame's last slot, shadow transfer of the registers that shape
+// timing) giving the reference edge of every frame and the expected strobe,
+// switch and monitor-enable waveforms.
 module tb_frame_tracker
   import oxbow_tb_pkg::*;
 #(
@@ -11,6 +12,9 @@ module tb_frame_tracker
 );
   `include "oxbow_tb_cfg.svh"
 
+  // Slot cycles from a slot's records pushed (C_SLOT_DONE) to its end
+  localparam int SLOT_TAIL = int'(SLOT_CYC) - (int'(C_PUSH_DLY) + 1);
+
   bit trk_valid;  // a frame (real or virtual) is in progress
   bit trk_virtual;
   bit trk_stopped;
@@ -18,6 +22,14 @@ module tb_frame_tracker
   int trk_period;  // P of the current frame
   bit trk_free_run;
   int trk_frame_num;
+  longint trk_start_edge;  // frame-start edge of the current frame (4.3)
+  // The previous frame while its last slot and busy window run on
+  bit tail_valid;
+  longint tail_ref;
+  int tail_frame_num;
+  int trk_deferred_starts;  // frames whose frame start came after t = 3
+  int trk_tail_syncs;  // syncs accepted at FRAME_CYC <= t < FRAME_BUSY
+  int trk_last_early;  // syncs at t = FRAME_CYC - 1 (the latest early one)
   bit trk_sync_prev;
   int trk_early_syncs;
   int trk_missing;
@@ -43,6 +55,7 @@ module tb_frame_tracker
   logic [NUM_CH-1:0] exp_sw;
   logic [NUM_CH-1:0] exp_dm_en;
   bit exp_in_slot;
+  int exp_frame_num;
   int exp_slot;
   int exp_cyc;
 
@@ -58,7 +71,7 @@ module tb_frame_tracker
   function automatic int clamp_period(logic [31:0] period);
     int value;
     value = int'(period & MASK_FRAME_PERIOD);
-    return (value < int'(FRAME_BUSY)) ? int'(FRAME_BUSY) : value;
+    return (value < int'(FRAME_CYC)) ? int'(FRAME_CYC) : value;
   endfunction
 
   function automatic void shadow_transfer();
@@ -98,7 +111,27 @@ module tb_frame_tracker
     endcase
   endfunction
 
+  // The frame that starts at edge_no (t = 0) keeps the current one as the tail
+  // while that one is busy; its frame start waits for the tail's last slot
+  // to push its records (4.3): t = max(3, FRAME_BUSY - SLOT_TAIL - t_r).
   function automatic void start_frame(longint edge_no, bit free_run, bit at_deadline);
+    longint t_r;
+    longint start_t;
+    start_t = T_FRAME_START;
+    tail_valid = 1'b0;
+    if (trk_valid && !trk_virtual) begin
+      t_r = edge_no - trk_ref;
+      if (t_r <= longint'(FRAME_BUSY) + SYNC_LAT - 1) begin
+        tail_valid = 1'b1;
+        tail_ref = trk_ref;
+        tail_frame_num = trk_frame_num;
+      end
+      if (longint'(FRAME_BUSY) - SLOT_TAIL - t_r > start_t)
+        start_t = longint'(FRAME_BUSY) - SLOT_TAIL - t_r;
+      if (!free_run && t_r < longint'(FRAME_BUSY)) trk_tail_syncs++;
+    end
+    if (start_t > T_FRAME_START) trk_deferred_starts++;
+    trk_start_edge = edge_no + start_t;
     trk_valid = 1'b1;
     trk_virtual = 1'b0;
     trk_ref = edge_no;
@@ -116,11 +149,14 @@ module tb_frame_tracker
     trk_virtual = 1'b1;
     trk_ref = ref_edge;
     trk_free_run = 1'b0;
+    trk_start_edge = ref_edge + T_FRAME_START;
+    tail_valid = 1'b0;
   endfunction
 
   // One rising edge, with the pins as sampled at it
   function automatic void track_edge();
     longint frame_t;
+    longint slot_frame_t;
     bit sync_rise;
     int slot_k;
     int slot_c;
@@ -130,6 +166,7 @@ module tb_frame_tracker
     exp_in_slot = 1'b0;
     if (!dif.rst_ni) begin
       trk_valid = 1'b0;
+      tail_valid = 1'b0;
       trk_stopped = 1'b0;
       trk_frame_num = 0;
       trk_sync_prev = 1'b0;
@@ -145,6 +182,8 @@ module tb_frame_tracker
     end
     sync_rise = dif.sync_i && !trk_sync_prev;
     trk_sync_prev = dif.sync_i;
+    // The previous frame's busy window ends at its t = FRAME_BUSY + 2
+    if (tail_valid && cycle - tail_ref >= longint'(FRAME_BUSY) + SYNC_LAT) tail_valid = 1'b0;
     frame_t = cycle - trk_ref;
     if (trk_stopped) begin
       if (sync_rise) stopped_syncs++;
@@ -160,17 +199,21 @@ module tb_frame_tracker
       end
     end else if (trk_valid) begin
       if (sync_rise) begin
-        if (!trk_virtual && frame_t < FRAME_BUSY) begin
+        if (!trk_virtual && frame_t < FRAME_CYC) begin
+          // Sampled at t < FRAME_CYC: ignored and flagged
           trk_early_syncs++;
-          u_cov.sample_sync(0);
+          if (frame_t == longint'(FRAME_CYC) - 1) trk_last_early++;
+          u_cov.sample_sync((frame_t == longint'(FRAME_CYC) - 1) ? 5 : 0);
         end else if (mir_enable) begin
+          if (!trk_virtual && frame_t < FRAME_BUSY) u_cov.sample_sync(4);
           start_frame(cycle, 1'b0, !trk_virtual && frame_t == trk_period);
         end
       end else if (mir_enable && frame_t == trk_period && trk_period > 0) begin
         start_frame(cycle, 1'b1, 1'b0);
       end
       frame_t = cycle - trk_ref;
-      if (frame_t == T_FRAME_START && !trk_virtual) begin
+      if (cycle == trk_start_edge && !trk_virtual) begin
+        // Frame-start edge: shadow transfer (t = 3, or deferred)
         if (!mir_hold) shadow_transfer();
         else transfers_deferred++;
         trk_period = clamp_period(mir_period_act);
@@ -180,31 +223,37 @@ module tb_frame_tracker
         trk_period = clamp_period(mir_period_act);
         u_sync.plan_syncs();
       end
-      if (!mir_enable && (trk_virtual || frame_t >= FRAME_BUSY + SYNC_LAT)) begin
+      if (!mir_enable && !tail_valid && (trk_virtual || frame_t >= FRAME_BUSY + SYNC_LAT)) begin
         trk_stopped = 1'b1;
         trk_valid   = 1'b0;
       end
     end
-    // Expected slot outputs of this edge
-    if (trk_valid && !trk_virtual) begin
-      frame_t = cycle - trk_ref;
-      if (frame_t >= SYNC_OFS && frame_t < SYNC_OFS + FRAME_CYC) begin
-        slot_k = int'((frame_t - SYNC_OFS) / SLOT_CYC);
-        slot_c = int'((frame_t - SYNC_OFS) % SLOT_CYC);
-        exp_in_slot = 1'b1;
-        exp_slot = slot_k;
-        exp_cyc = slot_c;
-        exp_strobe = (slot_c == C_CONNECT);
-        if (slot_c < C_DISCONNECT && ofs_enabled(slot_k)) exp_sw[slot_k] = 1'b1;
-        if (slot_c < C_DISCONNECT && dly_enabled(slot_k)) exp_dm_en[slot_k] = 1'b1;
-        // Plant first: its drift acts before the scoreboard reads the offset
-        u_plant.slot_edge(slot_k, slot_c, trk_frame_num);
-        u_sb.slot_edge(slot_k, slot_c, trk_frame_num);
-      end
+    // Expected slot outputs of this edge: the tail's last slot, else the
+    // current frame's slots (they never overlap)
+    slot_frame_t = -1;
+    if (tail_valid && cycle - tail_ref >= SYNC_OFS && cycle - tail_ref < SYNC_OFS + FRAME_CYC) begin
+      slot_frame_t  = cycle - tail_ref;
+      exp_frame_num = tail_frame_num;
+    end else if (trk_valid && !trk_virtual && frame_t >= SYNC_OFS && frame_t < SYNC_OFS + FRAME_CYC) begin
+      slot_frame_t  = frame_t;
+      exp_frame_num = trk_frame_num;
+    end
+    if (slot_frame_t >= 0) begin
+      slot_k = int'((slot_frame_t - SYNC_OFS) / SLOT_CYC);
+      slot_c = int'((slot_frame_t - SYNC_OFS) % SLOT_CYC);
+      exp_in_slot = 1'b1;
+      exp_slot = slot_k;
+      exp_cyc = slot_c;
+      exp_strobe = (slot_c == C_CONNECT);
+      if (slot_c < C_DISCONNECT && ofs_enabled(slot_k)) exp_sw[slot_k] = 1'b1;
+      if (slot_c < C_DISCONNECT && dly_enabled(slot_k)) exp_dm_en[slot_k] = 1'b1;
+      // Plant first: its drift acts before the scoreboard reads the offset
+      u_plant.slot_edge(slot_k, slot_c, exp_frame_num);
+      u_sb.slot_edge(slot_k, slot_c, exp_frame_num);
     end
     // Register writes sampled at this edge land after this edge's transfer
     if (dif.avs_write_i && cycle >= release_edge + 2) begin
-      if (trk_valid && !trk_virtual && cycle - trk_ref == T_FRAME_START) transfer_edge_writes++;
+      if (trk_valid && !trk_virtual && cycle == trk_start_edge) transfer_edge_writes++;
       mirror_write(dif.avs_address_i, dif.avs_writedata_i, dif.avs_byteenable_i);
     end
   endfunction
@@ -216,6 +265,7 @@ module tb_frame_tracker
 
   initial begin
     rst_seen_low = 1'b0;
+    tail_valid   = 1'b0;
     mirror_reset();
   end
 

@@ -350,7 +350,7 @@ module tb_scoreboard
         if (!(u_trk.exp_in_slot && u_trk.exp_slot == recal_ch[idx] && u_trk.exp_cyc == C_PUSH_OFS))
           tb_error($sformatf("spare_req_o[%0d] rose outside its trim update edge_no", recal_ch[idx]
                    ));
-        if (recal_spare_frame[idx] == 0) recal_spare_frame[idx] = u_trk.trk_frame_num;
+        if (recal_spare_frame[idx] == 0) recal_spare_frame[idx] = u_trk.exp_frame_num;
       end
     end
   endfunction

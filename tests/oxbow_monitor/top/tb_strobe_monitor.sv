@@ -17,15 +17,26 @@ module tb_strobe_monitor
   int safe_checks;
   logic [NUM_CH-1:0] sw_prev;
 
-  // Distance of this edge from the nearest scheduled connect edge
-  function automatic int strobe_distance();
+  // Distance of an edge from the nearest connect edge of a frame
+  function automatic int ref_distance(longint ref_edge);
     longint rel;
     int distance;
-    if (!u_trk.trk_valid || u_trk.trk_virtual) return int'(FAR_EDGE);
-    rel = cycle - u_trk.trk_ref - SYNC_OFS;
+    rel = cycle - ref_edge - SYNC_OFS;
     if (rel < 0) return int'(-rel);
+    if (rel >= longint'(FRAME_CYC)) return int'(rel - FRAME_CYC + SLOT_CYC);
     distance = int'(rel % SLOT_CYC);
     return (distance < int'(SLOT_CYC) - distance) ? distance : int'(SLOT_CYC) - distance;
+  endfunction
+
+  // Distance of this edge from the nearest scheduled connect edge, of the
+  // current frame or of the previous one's tail
+  function automatic int strobe_distance();
+    int distance;
+    if (!u_trk.trk_valid || u_trk.trk_virtual) return int'(FAR_EDGE);
+    distance = ref_distance(u_trk.trk_ref);
+    if (u_trk.tail_valid && ref_distance(u_trk.tail_ref) < distance)
+      distance = ref_distance(u_trk.tail_ref);
+    return distance;
   endfunction
 
   function automatic void monitor_timing();

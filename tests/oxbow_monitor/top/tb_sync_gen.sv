@@ -1,6 +1,10 @@
 // tb_sync_gen: drives sync_i from a queue of pulses. The plan for the
-// next frame is made at t = 3 of every frame (virtual ones included), so the
-// soak's early, late, missing and deadline syncs follow the frame in progress.
+// next frame is made at the frame-start edge of every frame (t = 3, or
+// later behind the previous frame's last slot; t = 3 of virtual ones), so
+// the soak's early, late, missing and deadline syncs follow the frame in
+// progress. Frames are spaced by FRAME_CYC or more (4.3): the soak's syncs
+// land from t = FRAME_CYC, inside the previous frame's tail, to beyond
+// FRAME_BUSY, and its early ones up to t = FRAME_CYC - 1.
 module tb_sync_gen
   import oxbow_tb_pkg::*;
 #(
@@ -12,11 +16,16 @@ module tb_sync_gen
 
   localparam int FIRST_SYNC_GAP = 20;  // virtual frame t = 3 to the first sync
   localparam int NOMINAL_SYNC_MARGIN = 8;  // nominal period beyond FRAME_BUSY
-  // Free-run deadline P of the reset FRAME_PERIOD (clamped to FRAME_BUSY)
-  localparam int P_RESET = (int'(FRAME_BUSY) > int'(FRAME_PERIOD_RST)) ? int'(FRAME_BUSY) :
+  // Free-run deadline P of the reset FRAME_PERIOD (clamped to FRAME_CYC)
+  localparam int P_RESET = (int'(FRAME_CYC) > int'(FRAME_PERIOD_RST)) ? int'(FRAME_CYC) :
       int'(FRAME_PERIOD_RST);
-  // Earliest early sync of the soak, clear of the frame's own sync pulse
-  localparam int EARLY_SYNC_LATEST = (int'(FRAME_BUSY) - 400 > 11) ? int'(FRAME_BUSY) - 400 : 11;
+  // Latest random early sync of the soak (the directed ones reach FRAME_CYC - 1)
+  localparam int EARLY_SYNC_LATEST = (int'(FRAME_CYC) - 400 > 40) ? int'(FRAME_CYC) - 400 : 40;
+  // Accepted syncs of the soak: t = FRAME_CYC .. FRAME_BUSY + 300
+  localparam int ACCEPT_SPAN = int'(FRAME_BUSY) - int'(FRAME_CYC) + 300;
+  // Pulse widths of the soak (sync high 2 to 4 edges) and the gap after one
+  localparam int PULSE_GAP = 8;
+  localparam int MAX_SYNC_WIDTH = 7;
 
   sync_mode_e sync_mode;
   int sync_period;
@@ -43,30 +52,46 @@ module tb_sync_gen
         int'(FRAME_BUSY) + NOMINAL_SYNC_MARGIN : P_RESET;
   endfunction
 
-  // Reactive sync plan, run at t = 3 of every frame (virtual ones included)
+  // Reactive sync plan, run at the frame-start edge of every frame (t = 3 of
+  // virtual ones)
   function automatic void plan_syncs();
     int pick;
+    int early_lo;
     longint base;
     base = u_trk.trk_ref;
     if (u_trk.trk_virtual) begin
       if (sync_mode != SYNC_MANUAL) sync_schedule(base + T_FRAME_START + FIRST_SYNC_GAP, 2);
       return;
     end
+    // Early syncs come after the plan is made (the frame-start edge) and
+    // after any pulse still queued
+    early_lo = int'(cycle - base) + PULSE_GAP;
+    if (sync_q.size() > 0 && sync_q[$].edge_no + MAX_SYNC_WIDTH + PULSE_GAP - base > early_lo)
+      early_lo = int'(sync_q[$].edge_no + MAX_SYNC_WIDTH + PULSE_GAP - base);
     case (sync_mode)
       SYNC_NOMINAL: sync_schedule(base + sync_period, rnd_range(2, 4));
       SYNC_SOAK: begin
         pick = rnd_range(0, 99);
-        if (pick < 62) begin
+        if (pick < 30) begin
+          // at or after FRAME_BUSY: the frame starts at t = 3
           sync_schedule(base + FRAME_BUSY + rnd_range(0, 300), rnd_range(2, 4));
-        end else if (pick < 70) begin
-          sync_schedule(base + rnd_range(10, EARLY_SYNC_LATEST), rnd_range(2, 4));
-          sync_schedule(base + FRAME_BUSY + rnd_range(0, 300), rnd_range(2, 4));
-        end else if (pick < 76) begin
-          sync_schedule(base + FRAME_BUSY - 1, 2);
-          sync_schedule(base + FRAME_BUSY + 3 + rnd_range(0, 50), 2);
-        end else if (pick < 84) begin
+        end else if (pick < 54) begin
+          // inside the previous frame's tail, FRAME_CYC <= t < FRAME_BUSY + 300
+          sync_schedule(base + FRAME_CYC + rnd_range(0, ACCEPT_SPAN), rnd_range(2, 4));
+        end else if (pick < 58) begin
+          // exactly at t = FRAME_CYC: slot 0 right after the last slot
+          sync_schedule(base + FRAME_CYC, rnd_range(2, 4));
+        end else if (pick < 66) begin
+          if (early_lo < EARLY_SYNC_LATEST)
+            sync_schedule(base + rnd_range(early_lo, EARLY_SYNC_LATEST), rnd_range(2, 4));
+          sync_schedule(base + FRAME_CYC + rnd_range(0, ACCEPT_SPAN), rnd_range(2, 4));
+        end else if (pick < 74) begin
+          // the latest early sync, then one accepted
+          sync_schedule(base + FRAME_CYC - 1, 2);
+          sync_schedule(base + FRAME_CYC + 3 + rnd_range(0, 50), 2);
+        end else if (pick < 82) begin
           // missing: the deadline starts a free-running frame
-        end else if (pick < 92) begin
+        end else if (pick < 90) begin
           sync_schedule(base + u_trk.trk_period, rnd_range(2, 4));
         end else begin
           sync_schedule(base + u_trk.trk_period + 1, 2);

@@ -137,6 +137,7 @@ module tb_tests
       "search_exact": test_search_exact();
       "search_noise": test_search_noise();
       "timing_soak": test_timing_soak();
+      "sync_spacing": test_sync_spacing();
       "shadow": test_shadow();
       "results_throttled": test_results_throttled();
       "csr": test_csr();
