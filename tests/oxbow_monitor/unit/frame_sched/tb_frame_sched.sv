@@ -2,6 +2,9 @@
 // reference of the frame states, events and timebase, written from the
 // specification, is compared with the unit at every edge while syncs, enable,
 // frame period and reset are driven through directed and random frames.
+// Frames are spaced by FRAME_CYC or more (4.3): a sync at t >= FRAME_CYC starts
+// a frame inside the current one's tail, whose frame start waits for the
+// last slot's records (c = C_SLOT_DONE).
 
 module tb_frame_sched #(
     parameter int unsigned NUM_CH = 16,
@@ -19,6 +22,9 @@ module tb_frame_sched #(
   localparam int unsigned FRAME_BUSY = spec_frame_busy(
       NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
   );
+  localparam int unsigned FRAME_CYC = spec_frame_cyc(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  // C_SLOT_DONE = C_PUSH_DLY + 1 = C_DISCONNECT + 6: a slot's records are pushed
+  localparam int unsigned C_SLOT_DONE = spec_c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS) + 6;
   localparam int unsigned SYNC_LAT = SPEC_SYNC_LAT;
   localparam int unsigned T_FRAME_START = SPEC_T_FRAME_START;
   localparam int unsigned FRAME_NUM_W = 16;  // frame number modulo 2^16
@@ -31,6 +37,8 @@ module tb_frame_sched #(
   localparam int unsigned DEFAULT_FRAMES = 36;
   localparam int unsigned MAX_ERRORS_SHOWN = 30;
   localparam longint FB = longint'(FRAME_BUSY);
+  localparam longint FC = longint'(FRAME_CYC);
+  localparam longint SLOT_TAIL = longint'(SLOT_CYC) - longint'(C_SLOT_DONE);
   localparam longint NO_VARIATION_REF = 64'd1 << 40;
   // Early pulses stay this far from each other and from the busy-window end
   localparam int unsigned PULSE_SPACING = 12;
@@ -40,12 +48,14 @@ module tb_frame_sched #(
 
   // Ways a frame ends (what the stimulus does after its early pulses)
   typedef enum int {
-    END_SYNC_RANDOM,     // sync at a random t in FRAME_BUSY .. P - 1
+    END_SYNC_RANDOM,     // sync at a random t in FRAME_CYC .. P - 1
+    END_SYNC_AT_CYC,     // sync exactly at t = FRAME_CYC (latest frame start)
+    END_SYNC_IN_TAIL,    // sync at a random t in FRAME_CYC .. FRAME_BUSY - 1
     END_SYNC_AT_BUSY,    // sync exactly at t = FRAME_BUSY
     END_SYNC_AT_P,       // sync exactly at the deadline edge t = P
     END_MISSING,         // no sync: free-running frame at t = P
     END_MISSING_LATE,    // no sync, then a sync at t = 1 of the free-running frame
-    END_STRADDLE,        // long pulse rising at t = FRAME_BUSY - 1 (early), then none
+    END_STRADDLE,        // long pulse rising at t = FRAME_CYC - 1 (early), then none
     END_STOP_IN_WAIT,    // ENABLE cleared after the busy window, set again later
     END_STOP_IN_BUSY,    // ENABLE cleared in the busy window; STOPPED at its end
     END_TOGGLE_IN_BUSY,  // ENABLE cleared and set again inside the busy window
@@ -72,6 +82,9 @@ module tb_frame_sched #(
   bit                             ref_active;  // WAIT or BUSY (else STOPPED or reset)
   bit                             ref_real;  // the current frame has slots
   longint                         ref_start;  // reference edge (t = 0) of the current frame
+  longint                         ref_fs_edge;  // its frame-start edge (4.3)
+  bit                             ref_tail;  // the previous frame's busy window runs on
+  longint                         ref_tail_start;  // its reference edge
   bit                             ref_frame_free;  // current frame started by the deadline
   bit                             ref_stopped;
   bit                             ref_free_run;
@@ -98,6 +111,8 @@ module tb_frame_sched #(
   int unsigned                    count_stops;
   int unsigned                    count_resets;
   int unsigned                    count_clamped;
+  int unsigned                    count_deferred;
+  int unsigned                    count_tail_frames;
 
   // Parameters of the unit, passed once the RTL units take them
 
@@ -132,29 +147,36 @@ module tb_frame_sched #(
   endtask
 
   function automatic longint clamped_period(input logic [PERIOD_W-1:0] period);
-    return (longint'(period) < FB) ? FB : longint'(period);
+    return (longint'(period) < FC) ? FC : longint'(period);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Timebase of one edge from its frame time (spec 4.2)
   // ---------------------------------------------------------------------------
+  // Slot fields from the previous frame's tail, else the current frame (their
+  // slots never overlap); frame_start at the current frame's frame-start edge
   function automatic timebase_t frame_timebase(input longint at_edge);
     timebase_t frame_tb;
     longint    frame_t;
     frame_tb = idle_timebase(SCHED, 1'b0);
-    if (ref_real) begin
+    frame_t  = -1;
+    if (ref_tail && at_edge - ref_tail_start >= longint'(SYNC_OFS) && at_edge - ref_tail_start < FB)
+      frame_t = at_edge - ref_tail_start;
+    else if (ref_real && at_edge - ref_start >= longint'(SYNC_OFS) && at_edge - ref_start < FB)
       frame_t = at_edge - ref_start;
-      if (frame_t >= longint'(SYNC_OFS) && frame_t < FB) begin
-        frame_tb = slot_timebase(
-            SCHED,
-            int'((frame_t - SYNC_OFS) / SLOT_CYC),
-            int'((frame_t - SYNC_OFS) % SLOT_CYC),
-            1'b0
-        );
-      end
-      frame_tb.frame_start = (frame_t == longint'(T_FRAME_START));
+    if (frame_t >= 0) begin
+      frame_tb = slot_timebase(SCHED, int'((frame_t - SYNC_OFS) / SLOT_CYC),
+                               int'((frame_t - SYNC_OFS) % SLOT_CYC), 1'b0);
     end
+    frame_tb.frame_start = ref_real && (at_edge == ref_fs_edge);
     return frame_tb;
+  endfunction
+
+  // LIVE.RUNNING after an edge: the current frame from its frame-start edge,
+  // or the previous one's tail, up to t = FRAME_BUSY + 1
+  function automatic bit ref_running(input longint at_edge);
+    return (ref_real && at_edge >= ref_fs_edge && at_edge - ref_start <= FB + SYNC_LAT - 1) ||
+        (ref_tail && at_edge - ref_tail_start <= FB + SYNC_LAT - 1);
   endfunction
 
   // Slot and step fields are defined only in a slot and in the search phase.
@@ -213,8 +235,10 @@ module tb_frame_sched #(
     bit     new_frame;
     bit     busy_window;
     bit     sample_busy;
-    longint frame_t;
     longint period_now;
+    longint t_r;
+    longint prev_start;
+    bit     prev_real;
     edge_num++;
     if (!rst_n) begin
       ref_active     = 1'b0;
@@ -223,6 +247,7 @@ module tb_frame_sched #(
       ref_free_run   = 1'b0;
       ref_frame_num  = '0;
       ref_frame_free = 1'b0;
+      ref_tail       = 1'b0;
       sync_prev      = 1'b0;
       rise_prev      = 1'b0;
       accept_pending = 1'b0;
@@ -236,6 +261,10 @@ module tb_frame_sched #(
     sync_prev  = sync;
     period_now = clamped_period(frame_period);
     new_frame  = 1'b0;
+    // The previous frame's busy window ends at its t = FRAME_BUSY + 2
+    if (ref_tail && edge_num - ref_tail_start > FB + SYNC_LAT - 1) ref_tail = 1'b0;
+    prev_real  = ref_real;
+    prev_start = ref_start;
     // A sync is decided at its t = 2; the sync at the deadline edge wins.
     if (accept_pending && ref_active && enable) begin
       if (ref_real && (edge_num - 2 - ref_start) == period_now) count_sync_at_p++;
@@ -253,11 +282,27 @@ module tb_frame_sched #(
     end
     if (new_frame) begin
       ref_frames++;
-      if (longint'(frame_period) < FB) count_clamped++;
+      if (longint'(frame_period) < FC) count_clamped++;
+      // Frame start at t = max(3, FRAME_BUSY - (SLOT_CYC - C_SLOT_DONE) - t_r),
+      // t_r the reference edge in the previous frame's time (4.3)
+      ref_fs_edge = ref_start + T_FRAME_START;
+      ref_tail = 1'b0;
+      if (prev_real) begin
+        t_r = ref_start - prev_start;
+        if (FB - SLOT_TAIL - t_r > longint'(T_FRAME_START)) begin
+          ref_fs_edge = ref_start + FB - SLOT_TAIL - t_r;
+          count_deferred++;
+        end
+        if (edge_num - prev_start <= FB + SYNC_LAT - 1) begin
+          ref_tail = 1'b1;
+          ref_tail_start = prev_start;
+          count_tail_frames++;
+        end
+      end
     end else if (ref_active) begin
-      // The busy window as frame_sched sees it: t = 3 .. FRAME_BUSY + 1
-      frame_t = edge_num - ref_start;
-      busy_window = ref_real && frame_t >= longint'(T_FRAME_START) && frame_t <= FB + SYNC_LAT - 1;
+      // Busy as frame_sched sees it (RUNNING), or a frame committed and not
+      // yet started: ENABLE = 0 waits for the end of the busy window
+      busy_window = ref_running(edge_num) || (ref_real && edge_num < ref_fs_edge);
       if (!busy_window && !enable) begin
         ref_active  = 1'b0;
         ref_stopped = 1'b1;
@@ -268,24 +313,24 @@ module tb_frame_sched #(
       ref_active  = 1'b1;
       ref_real    = 1'b0;
       ref_start   = edge_num - longint'(T_FRAME_START);
+      ref_tail    = 1'b0;
       ref_stopped = 1'b0;
     end else begin
       if (!ref_stopped) count_stops++;
       ref_stopped = 1'b1;
     end
-    if (ref_real && edge_num == ref_start + T_FRAME_START) begin
+    if (ref_real && edge_num == ref_fs_edge) begin
       ref_frame_num++;
       ref_free_run = ref_frame_free;
     end
     // Outputs after this edge
-    frame_t = edge_num - ref_start;
-    exp_frame.busy = ref_real && frame_t >= longint'(T_FRAME_START) && frame_t <= FB + SYNC_LAT - 1;
+    exp_frame.busy = ref_running(edge_num);
     exp_frame.free_run = ref_free_run;
     exp_frame.stopped = ref_stopped;
     exp_frame.frame_num = ref_frame_num;
-    // A sync sampled at the previous edge: early if that edge was in the busy
-    // window (t < FRAME_BUSY) of the current frame.
-    sample_busy = ref_real && (edge_num - 1 - ref_start) < FB;
+    // A sync sampled at the previous edge: early if that edge was at
+    // t < FRAME_CYC of the current frame.
+    sample_busy = ref_real && (edge_num - 1 - ref_start) < FC;
     exp_early = rise_prev && sample_busy;
     accept_pending = rise_prev && !sample_busy;
     if (exp_early) count_early++;
@@ -336,7 +381,11 @@ module tb_frame_sched #(
     if (tb_out.connect === 1'b1) begin
       connects_checked++;
       if (ref_real) begin
-        variation = (edge_num + 1 - ref_start) - longint'(SYNC_OFS + tb_out.slot_idx * SLOT_CYC);
+        // The connect of the previous frame's last slot, or of the current frame
+        if (ref_tail && edge_num + 1 - ref_tail_start < FB)
+          variation = (edge_num + 1 - ref_tail_start) - longint'(SYNC_OFS + tb_out.slot_idx * SLOT_CYC);
+        else
+          variation = (edge_num + 1 - ref_start) - longint'(SYNC_OFS + tb_out.slot_idx * SLOT_CYC);
         if (variation < 0) variation = -variation;
       end else begin
         variation = NO_VARIATION_REF;
@@ -393,10 +442,10 @@ module tb_frame_sched #(
         9
     ))
       0: return '0;
-      1: return PERIOD_W'($urandom_range(FRAME_BUSY - 1));
-      2: return PERIOD_W'(FRAME_BUSY - 1);
-      3: return PERIOD_W'(FRAME_BUSY);
-      4: return PERIOD_W'(FRAME_BUSY + 1);
+      1: return PERIOD_W'($urandom_range(FRAME_CYC - 1));
+      2: return PERIOD_W'(FRAME_CYC - 1);
+      3: return PERIOD_W'(FRAME_CYC + ($urandom_range(1) ? 0 : 1));
+      4: return PERIOD_W'(FRAME_CYC + $urandom_range(FRAME_BUSY - FRAME_CYC + 2));
       5: return FRAME_PERIOD_RST;
       default: return PERIOD_W'(FRAME_BUSY + $urandom_range(60, 5000));
     endcase
@@ -428,7 +477,7 @@ module tb_frame_sched #(
     ))
       0: pulse_at(start_edge + T_FRAME_START + $urandom_range(ENABLE_GUARD, 400), pulse_len());
       1: pulse_at(start_edge + period_now, pulse_len());
-      2: pulse_at(start_edge + $urandom_range(int'(FB), int'(period_now)), pulse_len());
+      2: pulse_at(start_edge + $urandom_range(int'(FC), int'(period_now)), pulse_len());
       default: ;
     endcase
     wait_frame_after(frames_before);
@@ -507,9 +556,12 @@ module tb_frame_sched #(
       end
     end
     period_now = clamped_period(frame_period);
-    busy_end   = FB - PULSE_SPACING;
+    busy_end   = FC - PULSE_SPACING;
     // Entered late (a long sync pulse): no room to set a period with a WAIT gap
     if (end_kind == END_STOP_IN_WAIT && period_now < FB + 100) end_kind = END_MISSING;
+    // A deadline before FRAME_BUSY: the sync at FRAME_BUSY would come in the
+    // free-running frame, after its early-pulse window has begun
+    if (end_kind == END_SYNC_AT_BUSY && period_now < FB) end_kind = END_SYNC_IN_TAIL;
     case (end_kind)
       END_STOP_IN_BUSY, END_TOGGLE_IN_BUSY: begin
         end_t = $urandom_range(300, int'(FB) - 3000);
@@ -523,18 +575,22 @@ module tb_frame_sched #(
           wait_for_edge(start_edge + end_t + 1000 + $urandom_range(ENABLE_GUARD, 1000));
           enable = 1'b1;
           tick();
-          pulse_at(start_edge + $urandom_range(int'(FB), int'(period_now)), pulse_len());
+          pulse_at(start_edge + $urandom_range(int'(FC), int'(period_now)), pulse_len());
         end else begin
-          // A sync at t = FRAME_BUSY with ENABLE = 0 is not accepted.
-          if ($urandom_range(1)) pulse_at(start_edge + FB, pulse_len());
+          // A sync at t >= FRAME_CYC with ENABLE = 0 is not accepted and not
+          // early; the deadline with ENABLE = 0 starts no frame.
+          if ($urandom_range(1))
+            pulse_at(start_edge + FC + $urandom_range(int'(FB - FC)), pulse_len());
           wait_for_edge(start_edge + FB + SYNC_LAT + ENABLE_GUARD);
           stay_stopped();
         end
       end
       END_RESET: begin
         end_t = $urandom_range(T_FRAME_START, int'(FB) + 100);
-        if (end_t > 8 + 2 * PULSE_SPACING) begin
-          early_pulses(start_edge, 8, end_t - PULSE_SPACING, $urandom_range(1));
+        // Early pulses only (t < FRAME_CYC), before the reset
+        if (end_t > 8 + 2 * PULSE_SPACING && FC > 8 + 2 * PULSE_SPACING) begin
+          early_pulses(start_edge, 8, ((end_t < FC) ? end_t : FC) - PULSE_SPACING, $urandom_range(1
+                       ));
         end
         wait_for_edge(start_edge + end_t);
         reset_in_operation();
@@ -543,7 +599,12 @@ module tb_frame_sched #(
         early_pulses(start_edge, 8, busy_end - MAX_PULSE_LEN, $urandom_range(3));
         case (end_kind)
           END_SYNC_RANDOM: begin
-            pulse_at(start_edge + FB + $urandom_range(int'(period_now - FB)), pulse_len());
+            pulse_at(start_edge + FC + $urandom_range(int'(period_now - FC)), pulse_len());
+          end
+          END_SYNC_AT_CYC: pulse_at(start_edge + FC, pulse_len());
+          END_SYNC_IN_TAIL: begin
+            pulse_at(start_edge + FC + $urandom_range(
+                     int'(((period_now < FB) ? period_now : FB) - FC)), pulse_len());
           end
           END_SYNC_AT_BUSY: pulse_at(start_edge + FB, pulse_len());
           END_SYNC_AT_P: pulse_at(start_edge + period_now, pulse_len());
@@ -552,8 +613,8 @@ module tb_frame_sched #(
           // The pulse ends before the next frame's t = 3.
           END_STRADDLE:
           pulse_at(
-              start_edge + FB - 1, $urandom_range(
-              2, (period_now - FB + 3 < MAX_PULSE_LEN) ? int'(period_now - FB + 3) : MAX_PULSE_LEN
+              start_edge + FC - 1, $urandom_range(
+              2, (period_now - FC + 3 < MAX_PULSE_LEN) ? int'(period_now - FC + 3) : MAX_PULSE_LEN
               ));
           END_STOP_IN_WAIT: begin
             wait_for_edge(start_edge + FB + SYNC_LAT + ENABLE_GUARD + $urandom_range(
@@ -612,8 +673,11 @@ module tb_frame_sched #(
     if (connects_checked != connects_expected || max_variation != 0) begin
       report_error("connect strobes missing, extra or off their edge");
     end
+    $display("frames started in the previous frame's busy window %0d, frame starts deferred %0d",
+             count_tail_frames, count_deferred);
     if (count_sync_frames == 0 || count_free_frames == 0 || count_early == 0 ||
-        count_sync_at_p == 0 || count_stops == 0 || count_resets == 0) begin
+        count_sync_at_p == 0 || count_stops == 0 || count_resets == 0 || count_tail_frames == 0 ||
+        count_deferred == 0) begin
       report_error("stimulus missed a scenario");
     end
     if (errors == 0) begin
