@@ -63,8 +63,11 @@ module tb_sync_gen
       if (sync_mode != SYNC_MANUAL) sync_schedule(base + T_FRAME_START + FIRST_SYNC_GAP, 2);
       return;
     end
-    // Early syncs come after the plan is made (the frame-start edge) and
-    // after any pulse still queued
+    // Pulses the soak planned for the previous frame and not yet driven are
+    // stale once a frame has started (a deadline came first): dropped, so no
+    // two pulses overlap. Early syncs come after the plan is made (the
+    // frame-start edge) and after any pulse still queued.
+    if (sync_mode == SYNC_SOAK) sync_q.delete();
     early_lo = int'(cycle - base) + PULSE_GAP;
     if (sync_q.size() > 0 && sync_q[$].edge_no + MAX_SYNC_WIDTH + PULSE_GAP - base > early_lo)
       early_lo = int'(sync_q[$].edge_no + MAX_SYNC_WIDTH + PULSE_GAP - base);
