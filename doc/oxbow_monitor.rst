@@ -113,7 +113,9 @@ STEPS            SM_SETTINGS x 2 x DAC_BITS                    80               
 CONNECT_CYC      fixed                                         32                 32
 REPORT_CYC       fixed                                         32                 32
 SLOT_CYC         CONNECT_CYC + STEPS x STEP_CYC + REPORT_CYC   1,344              6,208
-FRAME_CYC        NUM_CH x SLOT_CYC, the shortest frame spacing 21,504 (430.08 µs) 99,328
+FRAME_CYC        NUM_CH x SLOT_CYC                             21,504 (430.08 µs) 99,328
+FRAME_SPACING    max(FRAME_CYC, SYNC_OFS - T_FRAME_START),     21,504             99,328
+                 the shortest frame spacing
 FRAME_BUSY       SYNC_OFS + FRAME_CYC, a frame's slots end     21,760             103,423
 C_DISCONNECT     CONNECT_CYC + STEPS x STEP_CYC                1,312              6,176
 C_PUSH_OFS       C_DISCONNECT + 4 (offset record, trim)        1,316              6,180
@@ -311,24 +313,27 @@ BUSY      a frame is between its reference edge and FRAME_BUSY - 1, the last
 WAIT      enabled and idle: waiting for a sync or the free-run deadline.
 ========= ===================================================================
 
-Frames are spaced by at least FRAME_CYC, the length of the slots, not by
-FRAME_BUSY: a new frame's slot 0 connects at its t = SYNC_OFS, so a new
-frame whose reference edge is at t >= FRAME_CYC of the current frame
-connects at or after the current frame's t = FRAME_BUSY, the edge after its
-last slot. The two frames overlap only in the current frame's tail, where
-the new one has no slot yet.
+Frames are spaced by at least FRAME_SPACING, the length of the slots
+(FRAME_CYC), not FRAME_BUSY: a new frame's slot 0 connects at its
+t = SYNC_OFS, so a new frame whose reference edge is at t >= FRAME_CYC of the
+current frame connects at or after the current frame's t = FRAME_BUSY, the
+edge after its last slot. The two frames overlap only in the current frame's
+tail, where the new one has no slot yet. FRAME_SPACING exceeds FRAME_CYC only
+where SYNC_OFS > FRAME_CYC + 3 (one short slot, a long sync offset): a new
+reference then waits until the current frame's slot 0 is under way, since
+the engine times one frame reference at a time.
 
 * A sync (rising edge of the synchronized ``sync_i``) sampled at frame time
-  t with ``t >= FRAME_CYC`` of the current frame, while the engine is
+  t with ``t >= FRAME_SPACING`` of the current frame, while the engine is
   enabled, is accepted: its sample edge becomes t = 0 of a new frame.
-* A sync sampled at ``t < FRAME_CYC`` of the current frame is ignored and
+* A sync sampled at ``t < FRAME_SPACING`` of the current frame is ignored and
   sets the sticky status SYNC_EARLY; timing is untouched. This holds whether
   or not ENABLE is set.
 * A sync while STOPPED is ignored and flags nothing.
-* Let ``P = max(FRAME_PERIOD, FRAME_CYC)`` (the clamp), with FRAME_PERIOD
+* Let ``P = max(FRAME_PERIOD, FRAME_SPACING)`` (the clamp), with FRAME_PERIOD
   from the active bank, which changes only at frame-start edges and while
   STOPPED, so P is constant while a frame waits. If no sync is sampled
-  at the edges ``t = FRAME_CYC .. P - 1``, the edge ``t = P`` is the reference
+  at the edges ``t = FRAME_SPACING .. P - 1``, the edge ``t = P`` is the reference
   edge of a free-running frame: sticky SYNC_MISSING and live FREE_RUN are set,
   and every record of that frame carries the free-running flag.
 * A sync sampled exactly at ``t = P`` wins: the frame at that edge is a sync
@@ -336,7 +341,9 @@ the new one has no slot yet.
 * A sync frame clears live FREE_RUN at its frame-start edge.
 * A sync's acceptance is decided when ``frame_sched`` acts on it, at its
   t = 2: it is accepted if ENABLE is 1 at that edge and the sample edge was
-  at ``t >= FRAME_CYC`` of the current frame.
+  at ``t >= FRAME_SPACING`` of the current frame. A deadline passed while
+  ENABLE = 0 inside a busy window starts its free-running frame at the first
+  edge frame_sched acts on with ENABLE = 1 (that edge is its t = 2).
 
 The frame-start edge of a frame is its t = T_FRAME_START = 3, unless the
 previous frame's last slot (slot NUM_CH - 1) has not pushed its records by
@@ -347,7 +354,7 @@ t = t_r of the previous frame, the frame-start edge is
     ``t = max(T_FRAME_START, FRAME_BUSY - (SLOT_CYC - C_SLOT_DONE) - t_r)``
 
 of the new frame, at most ``SYNC_OFS - 26`` (t_r = FRAME_CYC) and always
-before its slot 0 connect. So the previous frame's last slot keeps its own
+before its slot 0 connect (with t_r >= FRAME_SPACING). So the previous frame's last slot keeps its own
 active bank, and its records their frame's number and free-running flag;
 the new frame's slots run on the bank copied at its own frame start. For
 t_r >= FRAME_BUSY - 29 (every frame spaced by FRAME_BUSY or more) the frame
@@ -392,7 +399,7 @@ at the scheduled edge.
 =========== ===== ===========================================================
 field       bits  meaning (for the edge it describes)
 =========== ===== ===========================================================
-frame_start 1     frame-start edge (t = T_FRAME_START)
+frame_start 1     frame-start edge (t = T_FRAME_START, or deferred, 4.3)
 in_slot     1     the edge lies in a slot
 phase       2     IDLE, CONNECT (c < 32), SEARCH (32 <= c < C_DISCONNECT),
                   REPORT
@@ -694,8 +701,9 @@ bank in one cycle:
 unless CTRL.HOLD is 1, which defers every transfer (including pending trim
 preloads) until a transfer edge with HOLD = 0. A write sampled at a transfer
 edge lands in the shadow bank at that edge and reaches the active bank at the
-next transfer: a write at t <= 2 acts in the frame starting now, at t >= 3 in
-the next one.
+next transfer: a write sampled before the frame-start edge (at t <= 2 when
+the start is not deferred) acts in the frame starting now, one at or after it
+in the next.
 
 9.3 Register map
 ----------------
@@ -725,7 +733,7 @@ addr name         bits     access reset          meaning
                   5:4      S      0              FILTER: 0/1/2 = 1/3/5
                                                  samples, 3 as 2
 0x05 FRAME_PERIOD 23:0     S      25000          free-run period in cycles,
-                                                 clamped to >= FRAME_CYC
+                                                 clamped to >= FRAME_SPACING
 0x06 CH_EN        N-1:0    S      0xFFFF         offset measurement per channel
                   15+N:16  S      0xFFFF         delay measurement per channel
 0x07 RECAL_EN     N-1:0    S      0              recalibration per channel
@@ -786,7 +794,7 @@ sampled at that edge still returns the old value:
 ============== ===============================================================
 bit            edge at which it is set
 ============== ===============================================================
-SYNC_EARLY     t_s + 2 for a sync sampled at t_s < FRAME_CYC (when
+SYNC_EARLY     t_s + 2 for a sync sampled at t_s < FRAME_SPACING (when
                frame_sched acts on it)
 SYNC_MISSING   the edge t = 3 of a free-running frame
 DROP           the push edge of the dropped record (DROP_CNT counts there)
@@ -848,7 +856,11 @@ frame_sched      timebase fields in range (slot_idx < NUM_CH, slot_cyc <
                  outside the search phase; slot_cyc advances by one per edge
                  in a slot and wraps at SLOT_CYC; connect exactly at c = 0;
                  the last step starts STEP_CYC before the disconnect; a frame
-                 starts only when idle; at most one of BUSY/STOPPED; FREE_RUN
+                 starts outside any slot or in the last slot at c >=
+                 C_SLOT_DONE; slot 0 loads outside a slot or at the last
+                 slot's last cycle; a pending start fires before the next
+                 slot 0 and before the next commit; at most one of
+                 BUSY/STOPPED; FREE_RUN
                  changes only at a frame start; outputs known
 afe_switch       sw_o and dm_en_o one-hot or zero; they rise only at a connect
                  edge and fall only at a disconnect edge, after which all are
@@ -922,9 +934,15 @@ search_exact          >= 2,000 searches, offsets 0.21 to 70 mV,   every record's
 search_noise          10,000 searches, σ_n = 0.5 LSB, 5-sample    >= 99 % within one code of the
                       filter                                      noise-free result; misses printed
 timing_soak           20,000 slots, random Avalon-MM traffic,     every slot strobe and switch close
-                      random ST backpressure, early and missing   at exactly SYNC_OFS + k x 1,344 from
-                      syncs                                       its reference edge; largest
-                                                                  variation printed, must be 0
+                      random ST backpressure, early (up to        at exactly SYNC_OFS + k x 1,344 from
+                      FRAME_SPACING - 1) and missing syncs,       its reference edge; largest
+                      syncs in [FRAME_SPACING, FRAME_BUSY)        variation printed, must be 0
+sync_spacing          syncs P = 21,504 .. 21,759 apart and        every sync starts a frame at its
+                      free-run periods P in that range, a         reference, no SYNC_EARLY, records
+                      register written between close frames,      with their own frame's number and
+                      a sync at FRAME_SPACING - 1                 flag; free-running frames every P
+                                                                  cycles; the write acts in the frame
+                                                                  4.3 gives
 shadow                writes before and at the transfer edge,     new values act at the specified
                       HOLD                                        frame only
 results_throttled     throttled sink forcing drops                records equal the model in order,
@@ -975,7 +993,8 @@ in setting-0 codes, ``|v_noisy - v_exact| <= 2^max(m_noisy, m_exact)``.
 
 Cover points: every offset status; found in each setting and both signs;
 every delay status; each filter setting; sync early, sync missing, sync at
-the deadline edge; FIFO full, drop, flagged record; HOLD deferring a
+the deadline edge, a sync in the previous frame's tail, a sync early at
+t = FRAME_SPACING - 1, a deferred frame start; FIFO full, drop, flagged record; HOLD deferring a
 transfer; a write at the transfer edge; spare request rise and clear; reset
 during a search.
 

@@ -32,7 +32,9 @@ module oxbow_frame_sched
   localparam int unsigned C_PUSH_DLY = c_push_dly(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
   localparam int unsigned C_TRIM_UPD = C_PUSH_OFS;
   localparam int unsigned C_SLOT_DONE = c_slot_done(DAC_BITS, SETTLE_CYC, SM_SETTINGS);
-  localparam int unsigned FRAME_CYC = frame_cyc(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned FRAME_SPACING = frame_spacing(
+      NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
+  );
   localparam int unsigned FRAME_BUSY = frame_busy(
       NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
   );
@@ -49,7 +51,8 @@ module oxbow_frame_sched
   localparam logic [PERIOD_W-1:0] SAMPLE_T_MAX = '1;
   // Frames are spaced by the slots' length: a frame referenced at t >=
   // FRAME_CYC connects its slot 0 at or after the current frame's last slot
-  localparam logic [PERIOD_W-1:0] SPACING_T = PERIOD_W'(FRAME_CYC);
+  // (FRAME_SPACING is longer only where SYNC_OFS exceeds the slots)
+  localparam logic [PERIOD_W-1:0] SPACING_T = PERIOD_W'(FRAME_SPACING);
   localparam logic [PERIOD_W-1:0] BUSY_T = PERIOD_W'(FRAME_BUSY);
   // after the act edge (t = SYNC_LAT) of a new frame: sample edge t = 1
   localparam logic [PERIOD_W-1:0] SAMPLE_T_NEW = PERIOD_W'(SYNC_LAT - 1);
@@ -141,10 +144,10 @@ module oxbow_frame_sched
   timebase_t tb_d;
   timebase_t tb_q;
 
-  // P = max(FRAME_PERIOD, FRAME_CYC)
+  // P = max(FRAME_PERIOD, FRAME_SPACING)
   assign period_clamped = (frame_period_i > SPACING_T) ? frame_period_i : SPACING_T;
 
-  // The sample edge of the sync seen now lay less than FRAME_CYC after the
+  // The sample edge of the sync seen now lay less than FRAME_SPACING after the
   // current frame's reference edge
   assign sample_early = real_frame_q && (sample_t_q < SPACING_T);
   // Greater-or-equal: a period shortened while waiting starts the frame at
@@ -395,9 +398,7 @@ module oxbow_frame_sched
   `OXB_ASSERT_IMPL(a_commit_not_pending, start_frame, !start_pend_q, clk_i, rst_ni)
   // The previous frame's slot 0 is loaded from the lagged time, so it must be
   // loaded by the time a new frame restarts that time: a frame referenced at
-  // t >= SYNC_OFS - T_FRAME_START. Frames spaced by FRAME_CYC meet this when
-  // FRAME_CYC >= SYNC_OFS - T_FRAME_START (all five test configurations do;
-  // the parameter ranges alone do not guarantee it)
+  // t >= SYNC_OFS - T_FRAME_START, which FRAME_SPACING guarantees
   `OXB_ASSERT_IMPL(a_commit_after_slot0, start_frame && real_frame_q, sample_t_q >= SAMPLE_T_SLOT0,
                    clk_i, rst_ni)
   `OXB_ASSERT_ONEHOT0(a_state_exclusive, {frame_o.busy, frame_o.stopped}, clk_i, rst_ni)
