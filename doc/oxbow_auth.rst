@@ -134,9 +134,9 @@ reset         clock   source                          resets
 xrst_tck_n    tck_i   trst_ni AND rst_ni AND por_ni   auth_tdr, unlock, the
                                                       tck_i end of both
                                                       crossings
-xrst_clk_n    clk_i   por_ni; trst_ni AND rst_ni      protocol, present, the
-                      through two clk_i flops         clk_i end of both
-                                                      crossings
+xrst_clk_n    clk_i   por_ni; a pulse of trst_ni      protocol, present, the
+                      AND rst_ni taken, then two      clk_i end of both
+                      flops                           crossings
 por_clk_n     clk_i   por_ni                          guard; the protocol's
                                                       last challenge word
                                                       (6.3)
@@ -145,12 +145,12 @@ por_clk_n     clk_i   por_ni                          guard; the protocol's
 Both ends of each crossing share one reset source, so a toggle handshake never
 sees one end reset and the other not. por_ni clears both ends at once;
 trst_ni or rst_ni clears the tck_i end at once and the clk_i end at a clk_i
-edge: the first clk_i edge that samples it low captures it, the clk_i end
-(and ``entropy_req_o`` with it) clears at the second. So the guard and the last challenge word (por_ni
-alone), which keep clocking, sample the verdict pulses and the protocol state
-before or after the clear, never half cleared. trst_ni and rst_ni stay low for
-at least two periods of a running clk_i (40 ns at 50 MHz), so the clk_i end
-clears before the tck_i end releases. trst_ni or rst_ni drops any command in
+edge: its fall sets a pending flag at once, held until the clk_i end is in
+reset (``oxbow_rst_join``), so a pulse of any width reaches it; the first
+clk_i edge that samples the flag captures it, the clk_i end (and
+``entropy_req_o`` with it) clears at the second. So the guard and the last
+challenge word (por_ni alone), which keep clocking, sample the verdict pulses
+and the protocol state before or after the clear, never half cleared. trst_ni or rst_ni drops any command in
 flight, the SSAK, the challenge and the open mask; they leave the failure
 count, the back-off, the lockout and the last challenge word untouched, so
 resetting between guesses does not speed up a brute-force search and does

@@ -277,8 +277,8 @@ xrst_tck_n    tck_i   trst_ni AND rst_ni       every TDR (shift and update
                                                stages), mon shadow, tck_i end
                                                of every crossing, comp and
                                                finish synchronizers
-xrst_clk_n    clk_i   rst_ni; trst_ni through  clk_i end of every crossing
-                      two clk_i flops          (network drive words, bridge
+xrst_clk_n    clk_i   rst_ni; a trst_ni pulse  clk_i end of every crossing
+                      taken, then two flops    (network drive words, bridge
                                                command endpoint, snapshot
                                                senders)
 rst_clk_n     clk_i   rst_ni                   arbiter, bridge bus master
@@ -297,18 +297,19 @@ unlock bits reset), unlike key_lock, which trst alone resets.
 Both ends of every crossing are reset by trst_ni or rst_ni, so a crossing
 never sees one end reset and the other not; that is what makes a toggle
 protocol safe across resets. rst_ni clears both ends at once. trst_ni clears
-the tck_i ends at once and the clk_i ends synchronously: the first clk_i edge
-that samples trst_ni low captures it, the clk_i ends clear at the second (with
-clk_i stopped, at the second edge after it resumes); they release two clk_i
-edges after both resets are high. The arbiter and the bus master are reset by
+the tck_i ends at once and the clk_i ends synchronously: its fall sets a
+pending flag at once, held until the clk_i ends are in reset, so a pulse of
+any width reaches them; the first clk_i edge that samples the flag captures
+it and the clk_i ends clear at the second (with clk_i stopped, at the second
+edge after it resumes). The flag falls at the first edge with the clk_i ends
+in reset and trst_ni high, and they release two clk_i edges after that, with
+rst_ni high. The arbiter and the bus master are reset by
 rst_ni alone and keep clocking through a trst, so they sample each crossed
 word before or after the clear, never half cleared, and a trst never cuts an
 Avalon-MM transaction in half (section 10.4). A crossing's source word has no
 reset, so a source reset never changes it under a load (9.1).
 
-Integration: trst_ni stays low for at least two periods of a running clk_i
-(40 ns at 50 MHz), so the clk_i ends clear before the tck_i ends release; a
-shorter pulse may reset the tck_i ends alone. oxbow_monitor's ``rst_ni`` is
+Integration: oxbow_monitor's ``rst_ni`` is
 this block's ``rst_ni``, so ``eng_*``, ``mon_*`` and the Avalon-MM link are
 one reset domain: reset together, both sides clear at once and the arbiter
 and the bus master never sample them torn.
