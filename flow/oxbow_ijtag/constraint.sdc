@@ -1,6 +1,6 @@
 # oxbow_ijtag timing constraints: tck_i and clk_i at 50 MHz each, asynchronous
-# to each other; delays of 30 % of the period on every port, against the clock
-# of the domain the port belongs to.
+# to each other; maximum delays of 30 % of the period on every port, against
+# the clock of the domain the port belongs to; minimum delays below.
 set tck_period 20.0
 set clk_period 20.0
 create_clock -name tck_i -period $tck_period [get_ports tck_i]
@@ -42,13 +42,38 @@ set clk_in_ports [get_ports {rst_ni eng_* mon_* avm_waitrequest_i avm_readdata_i
 set tck_out_ports [get_ports {tdo_o tdo_en_o}]
 set clk_out_ports [delete_from_list [all_outputs] $tck_out_ports]
 
-set_input_delay  [expr 0.3 * $tck_period] -clock tck_i $tck_in_ports
-set_input_delay  [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
+set_input_delay  -max [expr 0.3 * $tck_period] -clock tck_i $tck_in_ports
+set_input_delay  -max [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
 # TDO and its enable are launched at the falling edge of TCK (IEEE 1149.1) and
 # sampled by the tester at the next rising edge: the output delay is taken
 # against that rising edge, so the port path has half a period less 30 %.
-set_output_delay [expr 0.3 * $tck_period] -clock tck_i $tck_out_ports
-set_output_delay [expr 0.3 * $clk_period] -clock clk_i $clk_out_ports
+set_output_delay -max [expr 0.3 * $tck_period] -clock tck_i $tck_out_ports
+set_output_delay -max [expr 0.3 * $clk_period] -clock clk_i $clk_out_ports
+# Minimum delays: the contract between same-clock neighbours. An input may
+# change 0.09 ns after the ideal clock edge: the fastest clock-to-output of
+# an SG13G2 flop, sg13g2_sdfrbp_1 CLK to Q_N at the fast corner (1.32 V,
+# -40 C; 18.6 ps clock slew, 1 fF: 0.091 ns), with no credit for the
+# sender's clock-tree latency. An output keeps its old value until 0.09 ns
+# after the ideal edge (-min -0.09), so every receiver's input minimum holds.
+# This holds for every clk_i port (oxbow_monitor's engine drive and trims,
+# the Avalon-MM master to oxbow_monitor's slave) and for the tck_i ports but
+# TMS and TDI; the resets, the static key and the asynchronous instrument
+# levels get it too, as their removal and first-flop hold checks still time
+# a silicon path.
+set port_min_delay 0.09
+set probe_in_ports [get_ports {tms_i tdi_i}]
+set tck_min_ports [delete_from_list $tck_in_ports $probe_in_ports]
+set_input_delay  -min $port_min_delay -clock tck_i $tck_min_ports
+set_input_delay  -min $port_min_delay -clock clk_i $clk_in_ports
+# The probe drives TMS and TDI from the falling edge of TCK (IEEE 1149.1
+# convention: they change half a period from the rising edge that samples
+# them): minimum 0 after that falling edge, no credit for the probe's
+# clock-to-output or cable.
+set_input_delay  -min 0.0 -clock tck_i -clock_fall -add_delay $probe_in_ports
+# TDO and its enable change at the falling edge, half a period clear of the
+# rising edge that the tester or the next TAP samples them at.
+set_output_delay -min [expr -$port_min_delay] -clock tck_i $tck_out_ports
+set_output_delay -min [expr -$port_min_delay] -clock clk_i $clk_out_ports
 set_load 0.02 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $tck_in_ports $clk_in_ports]
 
