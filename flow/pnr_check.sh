@@ -3,7 +3,10 @@
 # SDC (flow/<block>/constraint.sdc) present at its period, every signal net
 # routed, no detailed-route DRC violation, and no negative setup or hold slack
 # (worst and total) at the slow and fast corners on the extracted parasitics
-# of the final layout. Any missing result, metric or figure fails.
+# of the final layout, timed with the block's SDC; the hold of the port paths
+# (inputs to flops, flops to outputs) is reported on its own and must be
+# there and not negative, and every port delay of the SDC states its minimum
+# apart from its maximum. Any missing result, metric or figure fails.
 # Usage: flow/pnr_check.sh <block>; FLOW_WORK overrides build/<block>/flow.
 set -u
 cd "$(dirname "$0")/.."
@@ -17,7 +20,7 @@ OUT=$FLOW_WORK/pnr_check.log
 export TMPDIR=/tmp
 
 fail=0
-for file in "$SDC" "$RESULTS/6_final.odb" "$RESULTS/6_final.sdc" "$RESULTS/6_final.spef" "$ROUTE_METRICS" \
+for file in "$SDC" "$RESULTS/6_final.odb" "$RESULTS/6_final.spef" "$ROUTE_METRICS" \
   "$LIBS/sg13g2_stdcell_slow_1p08V_125C.lib" "$LIBS/sg13g2_stdcell_fast_1p32V_m40C.lib"; do
   [ -f "$file" ] || { echo "FAIL missing $file"; fail=1; }
 done
@@ -25,12 +28,20 @@ command -v openroad >/dev/null || { echo "FAIL openroad not on PATH"; fail=1; }
 [ "$fail" -eq 0 ] || { echo "pnr-check: FAILED"; exit 1; }
 
 # The clocks the block asks for: its SDC evaluated with every command but
-# create_clock stubbed out. Corners as the platform defines them (CORNERS = slow fast).
+# create_clock stubbed out; and its port delays that name neither -min nor
+# -max, which set the minimum to the maximum (6 ns here), so that no port hold
+# check can fail. Corners as the platform defines them (CORNERS = slow fast).
 timeout 1200 openroad -exit -no_init -threads 1 -no_splash /dev/stdin >"$OUT" 2>&1 <<'EOF'
 set sdc [interp create]
 $sdc eval {
   set clocks {}
+  set delays_min_is_max 0
   proc unknown {args} { return "" }
+  proc port_delay {arglist} {
+    if {"-min" ni $arglist && "-max" ni $arglist} { incr ::delays_min_is_max }
+  }
+  proc set_input_delay {args} { port_delay $args }
+  proc set_output_delay {args} { port_delay $args }
   proc create_clock {args} {
     set name [lsearch $args -name]
     set period [lsearch $args -period]
@@ -40,11 +51,14 @@ $sdc eval {
 $sdc eval [read [open $env(SDC)]]
 set expected [$sdc eval {set clocks}]
 puts "CHECK sdc_clocks [llength $expected]"
+puts "CHECK sdc_port_delays_min_is_max [$sdc eval {set delays_min_is_max}]"
 define_corners slow fast
 read_liberty -corner slow $env(LIBS)/sg13g2_stdcell_slow_1p08V_125C.lib
 read_liberty -corner fast $env(LIBS)/sg13g2_stdcell_fast_1p32V_m40C.lib
 read_db $env(RESULTS)/6_final.odb
-read_sdc $env(RESULTS)/6_final.sdc
+# The block's own SDC, not the flow's copy of it: a constraint changed after
+# the layout is timed, not the one the layout was made with.
+read_sdc $env(SDC)
 read_spef $env(RESULTS)/6_final.spef
 set_propagated_clock [all_clocks]
 foreach clock $expected {
@@ -68,6 +82,14 @@ foreach corner {slow fast} {
     puts [format "CHECK %s_%s_tns_ns %.3f" $corner $check \
       [expr {[sta::total_negative_slack_scene_cmd $corner $min_max] * 1e9}]]
   }
+  # Port hold: the worst hold path from an input and to an output, each with
+  # its report; no such path prints no figure.
+  foreach {side ports} [list from_inputs [list -from [all_inputs -no_clocks]] to_outputs [list -to [all_outputs]]] {
+    set paths [find_timing_paths -path_delay min -scenes $corner -sort_by_slack -group_path_count 1 {*}$ports]
+    if {[llength $paths] == 0} { continue }
+    puts [format "CHECK %s_hold_%s_ws_ns %.3f" $corner $side [get_property [lindex $paths 0] slack]]
+    report_checks -path_delay min -scenes $corner -digits 3 {*}$ports
+  }
 }
 EOF
 rc=$?
@@ -84,6 +106,7 @@ need() { # <name> <value> <awk condition on v and e> [expected]: fails if absent
 }
 figure() { awk -v key="$1" '$1 == "CHECK" && $2 == key { print $3; exit }' "$OUT"; }
 need sdc_clocks "$(figure sdc_clocks)" "v >= 1"
+need sdc_port_delays_min_is_max "$(figure sdc_port_delays_min_is_max)" "v == 0"
 need clocks_checked "$(grep -c "^CHECK clock_" "$OUT")" "v == e" "$(figure sdc_clocks)"
 while read -r _ name actual period; do
   need "$name" "$actual" "v != \"missing\" && e != \"\" && v + 0 == e + 0" "$period"
@@ -96,6 +119,9 @@ for corner in slow fast; do
   for check in setup hold; do
     need "${corner}_${check}_ws_ns" "$(figure "${corner}_${check}_ws_ns")" "v >= 0"
     need "${corner}_${check}_tns_ns" "$(figure "${corner}_${check}_tns_ns")" "v == 0"
+  done
+  for side in from_inputs to_outputs; do
+    need "${corner}_hold_${side}_ws_ns" "$(figure "${corner}_hold_${side}_ws_ns")" "v >= 0"
   done
 done
 if [ "$fail" -eq 0 ]; then echo "pnr-check: PASSED"; else echo "pnr-check: FAILED (see $OUT)"; fi

@@ -55,11 +55,11 @@ set_output_delay -max [expr 0.3 * $clk_period] -clock clk_i $clk_out_ports
 # -40 C; 18.6 ps clock slew, 1 fF: 0.091 ns), with no credit for the
 # sender's clock-tree latency. An output keeps its old value until 0.09 ns
 # after the ideal edge (-min -0.09), so every receiver's input minimum holds.
-# This holds for every clk_i port (oxbow_monitor's engine drive and trims,
-# the Avalon-MM master to oxbow_monitor's slave) and for the tck_i ports but
-# TMS and TDI; the resets, the static key and the asynchronous instrument
-# levels get it too, as their removal and first-flop hold checks still time
-# a silicon path.
+# It applies to every clk_i port (the engine drive, trims and spare requests
+# from oxbow_monitor, the Avalon-MM master's ports to and from
+# oxbow_monitor's slave) and to the tck_i ports but TMS and TDI; the resets,
+# the static key and the asynchronous instrument levels get it too, as their
+# removal and first-flop hold checks still time a silicon path.
 set port_min_delay 0.09
 set probe_in_ports [get_ports {tms_i tdi_i}]
 set tck_min_ports [delete_from_list $tck_in_ports $probe_in_ports]
