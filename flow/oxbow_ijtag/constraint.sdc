@@ -80,9 +80,14 @@ set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $tck_in_ports $clk_in_por
 # trst_ni and rst_ni are asynchronous assert only; their release is retimed
 # by one oxbow_rst_sync per clock. Their AND (the crossing reset) reaches the
 # tck_i synchronizers; the clk_i crossing reset (oxbow_rst_join) is cleared by
-# rst_ni alone and takes trst_ni through two clk_i flops, so a trst clears the
-# clk_i crossing ends at a clk_i edge. A path into the other clock's domain
-# (rst_ni to the tck_i synchronizer, the trst_ni tck_i port to the clk_i
-# flops) is bounded by the cross-clock maximum delay above, a path in its own
-# domain is timed at the full period. No false path, multicycle path or case
-# analysis is set inside a domain.
+# rst_ni alone and takes a trst_ni pulse (held in a pending flop until the
+# clk_i ends are in reset) through two clk_i flops, so a trst clears the clk_i
+# crossing ends at a clk_i edge. A path into the other clock's domain
+# (rst_ni to the tck_i synchronizer, the trst_ni tck_i port to the pending
+# flop's set and the clk_i flops) is bounded by the cross-clock maximum delay
+# above, a path in its own domain is timed at the full period. No false path,
+# multicycle path or case analysis is set inside a domain.
+# That clear comes from a clk_i flop and must settle at the arbiter and the
+# bus master within the cycle, so the asynchronous clear and preset arcs of
+# the flops are timed as data arcs (OpenSTA leaves them out by default).
+set ::sta_preset_clear_arcs_enabled 1

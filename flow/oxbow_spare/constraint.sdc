@@ -32,6 +32,7 @@ set_driving_cell -lib_cell sg13g2_buf_2 -pin X $in_ports
 # The asynchronous inputs sync_i and spare_fault_i end at their first
 # synchronizer flop; the input delays above still bound that path.
 # spare_req_i comes from flops of the same clock (oxbow_monitor spare_req_o)
-# and is timed as a synchronous input through the request pick.
+# and is timed as a synchronous input into its one input register; a reset of
+# oxbow_monitor may clear it at any time, which that register absorbs.
 # No false path, multicycle path or case analysis is set: every path above,
 # the reset recovery and removal checks included, is timed at the full period.
