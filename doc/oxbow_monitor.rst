@@ -4,7 +4,7 @@ oxbow-monitor block specification
 
 :Block: ``oxbow_monitor``
 :Clock: one clock, ``clk_i``, 50 MHz (20 ns), IHP SG13G2
-:Version: release 1.0 (ID register ``0x4F58_0100``); its measured figures are in section 13
+:Version: release 1.1 (ID register ``0x4F58_0101``); its measured figures are in section 13
 
 .. contents::
    :depth: 2
@@ -718,7 +718,7 @@ addr name         bits     access reset          meaning
 ==== ============ ======== ====== ============== ===============================
 0x00 ID           31:16    RO     0x4F58         block identifier
                   15:8     RO     1              major version
-                  7:0      RO     0              minor version
+                  7:0      RO     1              minor version
 0x01 PARAM0       7:0      RO     16             NUM_CH
                   15:8     RO     10             DAC_BITS
                   23:16    RO     16             SETTLE_CYC

@@ -4,7 +4,7 @@ oxbow-spare block specification
 
 :Block: ``oxbow_spare``
 :Clock: one clock, ``clk_i``, 50 MHz (20 ns), IHP SG13G2
-:Version: 1.0 (ID register ``0x4F53_0100``)
+:Version: 1.1 (ID register ``0x4F53_0101``)
 
 .. contents::
    :depth: 2
@@ -761,7 +761,7 @@ addr name         bits    access reset      meaning
 ==== ============ ======= ====== ========== ===================================
 0x00 ID           31:16   RO     0x4F53     block identifier "OS"
                   15:8    RO     1          major version
-                  7:0     RO     0          minor version
+                  7:0     RO     1          minor version
 0x01 PARAM        7:0     RO     NUM_CH     channels
                   15:8    RO     NUM_SPARE  spares
                   23:16   RO     (32)       QUEUE_DEPTH
@@ -1003,7 +1003,7 @@ output; at every edge it checks:
 16. Release 1.0
 ===============
 
-Release 1.0 has every feature of this specification; the ID register reads
+Release 1.0 had every feature of this specification; its ID register read
 ``0x4F53_0100``. Its figures, measured on the repository's tests with the
 seeds of ``tests/cases/oxbow_spare/``, each with the make target that
 measured it (targets are the requirements' and this specification's):

@@ -143,7 +143,7 @@ package oxbow_monitor_pkg;
 
   localparam logic [15:0] ID_BLOCK = 16'h4F58;  // "OX"
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [7:0] ID_MINOR = 8'd1;
 
   // ---------------------------------------------------------------------------
   // Register map (word addresses)

@@ -65,8 +65,8 @@ package oxbow_spare_pkg;
   // ---------------------------------------------------------------------------
   localparam logic [15:0] ID_BLOCK = 16'h4F53;  // "OS"
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
-  localparam logic [DATA_W-1:0] ID_WORD = {ID_BLOCK, ID_MAJOR, ID_MINOR};  // 0x4F53_0100
+  localparam logic [7:0] ID_MINOR = 8'd1;
+  localparam logic [DATA_W-1:0] ID_WORD = {ID_BLOCK, ID_MAJOR, ID_MINOR};  // 0x4F53_0101
 
   // ---------------------------------------------------------------------------
   // Derived constants

@@ -78,7 +78,7 @@ task automatic t_bridge_monitor();
   bit [31:0] value, shadow;
   mon_setup();
   // identification and parameters
-  mon_expect("ID", A_ID, 32'h4F58_0100);
+  mon_expect("ID", A_ID, 32'h4F58_0101);
   mon_expect("PARAM0", A_PARAM0, {8'd4, 8'd16, 8'd10, 8'd16});
   mon_expect("PARAM1", A_PARAM1, {16'd256, 8'd32, 8'd8});
   mon_expect("PARAM2", A_PARAM2, 32'd1344);
@@ -134,7 +134,7 @@ task automatic t_bridge_monitor();
     mon_expect("IRQ_EN written", A_IRQ_EN, value & 32'h1F);
     value = $urandom;
     mon_write(A_ID, value);
-    mon_expect("ID after a write (read-only)", A_ID, 32'h4F58_0100);
+    mon_expect("ID after a write (read-only)", A_ID, 32'h4F58_0101);
   end
   mon_write(A_IRQ_EN, 32'h0);
   $display("bridge_monitor: %0d oxbow_monitor accesses, worst completion %0.2f T_c after Update-DR",

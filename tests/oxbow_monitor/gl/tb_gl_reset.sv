@@ -28,7 +28,7 @@ module tb_gl_reset #(
   localparam int CSR_AW = 6;
   localparam int REC_W = 64;
   localparam logic [CSR_AW-1:0] A_ID = 6'h00;
-  localparam logic [31:0] ID_VALUE = 32'h4F58_0100;
+  localparam logic [31:0] ID_VALUE = 32'h4F58_0101;
   localparam int KIND_OFFSET = 0;
   localparam int KIND_DELAY = 1;
   localparam logic [NUM_CH-1:0] SW_CHANNEL_1 = 1 << 1;  // sw_o in slot 1, channel 1 enabled

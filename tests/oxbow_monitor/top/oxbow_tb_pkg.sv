@@ -260,7 +260,7 @@ package oxbow_tb_pkg;
   localparam int unsigned ST_ERROR = 3;
   localparam int unsigned ST_SPARE = 4;
 
-  localparam logic [31:0] EXP_ID = 32'h4F58_0100;
+  localparam logic [31:0] EXP_ID = 32'h4F58_0101;
   localparam logic [31:0] EXP_CTRL_RST = 32'h0000_0001;
   localparam logic [31:0] EXP_RECAL_EN_RST = 32'h0000_0000;
   localparam logic [31:0] MASK_FRAME_PERIOD = 32'h00FF_FFFF;

@@ -24,7 +24,7 @@ module tb_gl_reset #(
   localparam logic [AW-1:0] A_CH_STATE0 = 6'h12;
   localparam logic [AW-1:0] A_DONE_CNT = 6'h14;
   localparam logic [AW-1:0] A_UNMAPPED = 6'h2A;
-  localparam logic [31:0] ID_VALUE = 32'h4F53_0100;  // "OS", version 1.0
+  localparam logic [31:0] ID_VALUE = 32'h4F53_0101;  // "OS", version 1.1
   localparam int QUEUE_DEPTH = 32;  // smallest power of two >= NUM_CH + NUM_SPARE
   localparam int DONE_LAT_C = 5;
   localparam logic [31:0] PARAM_VALUE = {

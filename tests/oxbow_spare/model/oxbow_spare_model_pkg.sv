@@ -853,7 +853,7 @@ package oxbow_spare_model_pkg;
       value = 0;
       mask  = 32'hFFFF_FFFF;
       case (addr)
-        'h00: value = 32'h4F53_0100;
+        'h00: value = 32'h4F53_0101;
         'h01: value = {8'd5, 8'(m_queue_depth(num_ch, num_sp)), 8'(num_sp), 8'(num_ch)};
         'h02: value = {30'd0, csr.force_q, csr.enable};
         'h03: value = {16'd0, csr.auto_mask};

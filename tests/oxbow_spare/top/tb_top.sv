@@ -524,7 +524,7 @@ module tb_top #(
     for (int a = 0; a < 64; a++) begin
       logic [31:0] exp;
       case (a)
-        A_ID_R: exp = 32'h4F53_0100;
+        A_ID_R: exp = 32'h4F53_0101;
         A_PARAM_R: exp = 32'(NUM_CH) | (32'(NUM_SPARE) << 8) | (32'(qd) << 16) | (32'd5 << 24);
         A_CTRL_R: exp = 32'd1;
         A_WARMUP_R: exp = 32'd64;
@@ -567,7 +567,7 @@ module tb_top #(
       wr(a, 32'hFFFF_FFFF);
     end
     for (int a = 0; a < 64; a++) begin
-      if (a == A_ID_R) expect_rd(a, 32'h4F53_0100, "ID after write");
+      if (a == A_ID_R) expect_rd(a, 32'h4F53_0101, "ID after write");
       else if (a == A_PARAM_R)
         expect_rd(a, 32'(NUM_CH) | (32'(NUM_SPARE) << 8) | (32'(qd) << 16) | (32'd5 << 24),
                   "PARAM after write");

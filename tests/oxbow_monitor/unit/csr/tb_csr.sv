@@ -62,7 +62,7 @@ module tb_csr #(
   localparam int unsigned NUM_COVER = 14;
   localparam time CLK_HALF = 10ns;
   localparam time SETTLE = 1ns;  // inputs settle before the checks
-  localparam logic [31:0] ID_VALUE = 32'h4F58_0100;  // ID register of the specification
+  localparam logic [31:0] ID_VALUE = 32'h4F58_0101;  // ID register of the specification
 
   // Writable bits of the shadowed and read-write registers
   localparam logic [31:0] MASK_CH = 32'((64'(1) << NUM_CH) - 1);
