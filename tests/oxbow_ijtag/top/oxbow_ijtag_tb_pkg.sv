@@ -150,6 +150,10 @@ package oxbow_ijtag_tb_pkg;
     bit x_rst;
     int x_rel;
     bit rst_pin;
+    // trst_ni reaches the clk_i ends through a two-flop synchronizer (section
+    // 4): the first clk_i edge that samples it low captures it and the clk_i
+    // drive words go to 0 at the second; clk_i edges still to come, 0: none due
+    int x_clr_edges;
 
     // Data-register path of the current scan: index 0 nearest TDO
     bit pv[$];
@@ -325,7 +329,12 @@ package oxbow_ijtag_tb_pkg;
       el_len.delete();
       ir_q.delete();
       tdr_reset();
-      // the clk_i drive words go to 0 at once (xrst_clk_n)
+      // the clk_i drive words go to 0 at the second clk_i edge (clk_tick)
+    endfunction
+
+    // The clk_i ends' clear by trst_ni: the drive words to 0, the arbiter
+    // released (break-before-make) one edge later
+    function void trst_clk_clear();
       arb_words(0, 0);
       if (eng_idle) arb_set = 2'b01;
     endfunction
@@ -358,11 +367,15 @@ package oxbow_ijtag_tb_pkg;
       arb_conflict = 0;
       arb_conflict_known = 1;
       arb_words(0, 0);
+      // rst_ni asserts the clk_i ends at once: a trst clear still due is moot
+      x_clr_edges = 0;
     endfunction
 
     function void set_trst(bit value);
       if (!value) begin
         trst_reset();
+        // with rst_ni low the clk_i ends are in reset already
+        if (trst_pin && rst_pin) x_clr_edges = 2;
         tap_rst = 1;
         tap_rel = 0;
         x_rst   = 1;
@@ -396,6 +409,14 @@ package oxbow_ijtag_tb_pkg;
     // --------------------------------------------------------- clk_i side ----
     function void clk_tick(bit [15:0][12:0] trim, bit [15:0] spare);
       clk_n++;
+      if (x_clr_edges > 0) begin
+        // a pulse that no clk_i edge samples low is not predicted here: the
+        // bench's trst pulses span clk_i edges
+        if (x_clr_edges == 2 && trst_pin)
+          bench_error("trst_ni pulse over before a clk_i edge sampled it");
+        x_clr_edges--;
+        if (x_clr_edges == 0) trst_clk_clear();
+      end
       if (trim != mon_trim || spare != mon_spare) begin
         mon_trim = trim;
         mon_spare = spare;
