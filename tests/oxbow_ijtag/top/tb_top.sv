@@ -574,8 +574,10 @@ module tb_top #(
 
   // The bus master's count and the slave's memory as the bench's own slave
   // saw them: a command still inside the crossing when TRST_N asserts is
-  // dropped by the reset of the crossing's clk_i end, so after a TRST_N the
-  // model takes the bus's own record (slave side, not the design's)
+  // dropped whole by the reset of the crossing's clk_i end (at the second
+  // clk_i edge after the fall), or runs whole if the master took it before,
+  // so after a TRST_N the model takes the bus's own record (slave side, not
+  // the design's)
   task automatic br_sync_from_bus();
     wait_clk(20);
     m.br_master_count = 8'(u_avs.n_complete - avs_base);
@@ -776,6 +778,7 @@ module tb_top #(
   `include "tests_bridge.svh"
   `include "tests_mon.svh"
   `include "tests_auth.svh"
+  `include "tests_trst.svh"
 
   initial begin
     #(1ps);
@@ -835,6 +838,7 @@ module tb_top #(
       "mon_before_snapshot": t_mon_before_snapshot();
       "mon_pause": t_mon_pause();
       "auth_unlock": t_auth_unlock();
+      "trst_clk_phase": t_trst_clk_phase();
       default: err({"unknown test ", test_name});
     endcase
     drv.n_err += u_avs.errors + u_avs2.errors + m.model_errors;
