@@ -38,3 +38,14 @@ bind oxbow_xfer oxbow_ijtag_xfer_hold_chk #(
     .load_i    (load),
     .hold_i    (hold_q)
 );
+
+// Lock mode AUTH: oxbow_auth's guard (por_ni alone) samples the protocol's
+// verdict pulses, whose flops trst_ni and rst_ni clear (oxbow_auth specification,
+// section 4: before or after the clear, never half cleared)
+bind oxbow_auth_guard oxbow_edge_change_chk #(
+    .WIDTH(2)
+) u_verdict_edge_chk (
+    .clk_i (clk_i),
+    .rst_ni(por_ni),
+    .sig_i ({fail_i, match_i})
+);

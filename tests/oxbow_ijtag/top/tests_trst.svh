@@ -85,6 +85,10 @@ endfunction
 
 task automatic tp_trst_release();
   tck_n_cycles(1, 2);
+  // off any clk_i edge's time step, like the falls (TCK at 2 T_c would put
+  // the release on an edge)
+  @(posedge clk);
+  #(5ns);
   set_trst(1);
   tck_n_cycles(1, 3);
   tlr();
@@ -359,8 +363,10 @@ task automatic t_trst_clk_phase();
   rst_base = tp_bus_log.size();
   tp_watch = 1;
   mon_stop_engine();
-  // (a) 0.5 ns steps over the clk_i period, then random phases
-  for (int p = 0; p < tc_ps; p += 500) phases.push_back(p);
+  // (a) 0.5 ns steps over the clk_i period, then random phases. A fall in
+  // the very time step of an edge is a race between two simulator
+  // processes, not a phase: phase 0 is taken 1 ps after the edge.
+  for (int p = 0; p < tc_ps; p += 500) phases.push_back(p == 0 ? 1 : p);
   for (int r = 0; r < 8; r++) phases.push_back(1 + $urandom_range(tc_ps - 2));
   iter = 0;
   foreach (phases[i]) begin
@@ -379,25 +385,26 @@ task automatic t_trst_clk_phase();
   $display("trst_clk_phase (b): the write loads in clk_i %0.1f ns after its Update-DR edge",
            tp_d_cal / 1000.0);
   // around E, then every 100 ps of the last nanosecond before E+1, then random
+  // (a fall on an edge is taken 1 ps after it, as in (a))
   offsets = '{
-      -40000,
+      -39999,
       -30000,
       -21000,
-      -20000,
+      -19999,
       -19000,
       -15000,
       -10000,
       -5000,
       -1000,
       -500,
-      0,
+      1,
       500,
       1000,
       5000,
       10000,
       15000,
       18000,
-      20000,
+      20001,
       20500,
       25000,
       30000,
@@ -406,7 +413,7 @@ task automatic t_trst_clk_phase();
   for (int o = 19000; o < 20000; o += 100) offsets.push_back(o);
   offsets.push_back(19950);
   offsets.push_back(19990);
-  for (int r = 0; r < 6; r++) offsets.push_back(int'($urandom_range(80000)) - 40000);
+  for (int r = 0; r < 6; r++) offsets.push_back((int'($urandom_range(79998)) - 39999) | 1);
   iter = 0;
   foreach (offsets[i]) begin
     // a fall before the Update-DR edge is no command in flight: not this case

@@ -26,15 +26,18 @@ Written from `doc/oxbow_ijtag.rst` (and, for the monitor tests,
   bound by module name on the words that the rst_ni-only flops of clk_i
   sample from the crossings (the X1 ofs word and X3 delay enables entering
   `oxbow_ijtag_arbiter`, X5's valid and command word as the bus master of
-  `oxbow_ijtag_avmm_bridge` reads them, each with its reader's reset), and
+  `oxbow_ijtag_avmm_bridge` reads them, each with its reader's reset; in
+  AUTH the verdict pulses that oxbow_auth's guard samples, with por_ni), and
   `oxbow_ijtag_xfer_hold_chk` on every `oxbow_xfer`: a destination loads
   only a word stable for two destination cycles before the load (section
   9.4), so a source reset that clears a word in flight is flagged.
 - `top/tests_trst.svh`, test `trst_clk_phase` (sections 4, 10.4, 11, 12):
   (a) with the network owning channel 5 (switches and delay monitor),
   trst_ni falls mid-scan at 0.5 ns steps over the clk_i period and at random
-  phases; the drive words at the arbiter must clear at the second clk_i edge
-  after the fall (the first too if the fall shares an edge's time step),
+  phases (never in an edge's own time step, a race between simulator
+  processes: phase 0 is 1 ps after the edge, and so are the offsets of (b)
+  that fall on an edge); the drive words at the arbiter must clear at the
+  second clk_i edge after the fall,
   the macros open and ownership released one edge later, no other channel
   ever closed. (b) a bridge WRITE of oxbow_monitor's CH_EN, trst_ni falling
   from 40 ns before to 39.5 ns after the edge E at which the command loads
