@@ -367,7 +367,9 @@ task automatic t_trst_clk_phase();
   // the very time step of an edge is a race between two simulator
   // processes, not a phase: phase 0 is taken 1 ps after the edge.
   for (int p = 0; p < tc_ps; p += 500) phases.push_back(p == 0 ? 1 : p);
-  for (int r = 0; r < 8; r++) phases.push_back(1 + $urandom_range(tc_ps - 2));
+  // (at most 2 ps before the next edge, so the sample 1 ps after the fall
+  // stays off that edge's time step)
+  for (int r = 0; r < 8; r++) phases.push_back(1 + $urandom_range(tc_ps - 3));
   iter = 0;
   foreach (phases[i]) begin
     tp_own_ch5();
