@@ -56,9 +56,10 @@ module oxbow_auth
 
   // ---------------------------------------------------------------------------
   // Resets: both ends of each crossing share trst AND rst AND por; the guard
-  // has the power-on reset alone. In clk_i trst and rst clear only at an edge
-  // (through two flops), so the guard and the last challenge word, which
-  // keep clocking, never sample a verdict or state half cleared.
+  // has the power-on reset alone. In clk_i a trst or rst pulse of any width
+  // clears only at an edge (oxbow_rst_join), so the guard and the last
+  // challenge word, which keep clocking, never sample a verdict or state half
+  // cleared.
   // ---------------------------------------------------------------------------
   logic any_rst_n;
   logic sys_rst_n;

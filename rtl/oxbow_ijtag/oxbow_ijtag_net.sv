@@ -107,8 +107,9 @@ module oxbow_ijtag_net
   // Resets: trst alone for the TAP-side network state; trst or rst_ni for the
   // TDRs and both ends of every crossing, so no crossing ever sees one end
   // reset without the other; rst_ni alone for the arbiter and the bus master.
-  // In clk_i trst clears the crossing ends only at an edge (two flops), so the
-  // arbiter and bus master, which keep clocking, never sample a word half cleared.
+  // In clk_i a trst pulse of any width clears the crossing ends only at an edge
+  // (oxbow_rst_join), so the arbiter and bus master, which keep clocking, never
+  // sample a word half cleared.
   // ---------------------------------------------------------------------------
   logic trst_n;
   logic xrst_in_n;
