@@ -1,6 +1,6 @@
 # oxbow_auth timing constraints: tck_i and clk_i at 50 MHz each, asynchronous
-# to each other; delays of 30 % of the period on every port, against the clock
-# of the domain the port belongs to.
+# to each other; maximum delays of 30 % of the period on every port, against
+# the clock of the domain the port belongs to; minimum delays below.
 set tck_period 20.0
 set clk_period 20.0
 create_clock -name tck_i -period $tck_period [get_ports tck_i]
@@ -38,12 +38,26 @@ set clk_in_ports [get_ports {rst_ni por_ni key_i* entropy_valid_i entropy_i*}]
 set tck_out_ports [get_ports {scan_out_o unlock_o*}]
 set clk_out_ports [get_ports {entropy_req_o}]
 
-set_input_delay  [expr 0.3 * $tck_period] -clock tck_i $tck_in_ports
-set_input_delay  [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
+set_input_delay  -max [expr 0.3 * $tck_period] -clock tck_i $tck_in_ports
+set_input_delay  -max [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
 # scan_out_o goes to the network's scan path and the TAP's TDO retiming flop;
 # unlock_o goes to the lockable SIBs' tck_i logic.
-set_output_delay [expr 0.3 * $tck_period] -clock tck_i $tck_out_ports
-set_output_delay [expr 0.3 * $clk_period] -clock clk_i $clk_out_ports
+set_output_delay -max [expr 0.3 * $tck_period] -clock tck_i $tck_out_ports
+set_output_delay -max [expr 0.3 * $clk_period] -clock clk_i $clk_out_ports
+# Minimum delays: the contract between same-clock neighbours. An input may
+# change 0.09 ns after the ideal clock edge: the fastest clock-to-output of
+# an SG13G2 flop, sg13g2_sdfrbp_1 CLK to Q_N at the fast corner (1.32 V,
+# -40 C; 18.6 ps clock slew, 1 fF: 0.091 ns), with no credit for the
+# sender's clock-tree latency. An output keeps its old value until 0.09 ns
+# after the ideal edge (-min -0.09), so every receiver's input minimum holds.
+# The client scan port comes from the network's tck_i flops. Resets, the
+# static key and the entropy source get the same minimum: their
+# removal and first-flop hold checks still time a silicon path.
+set port_min_delay 0.09
+set_input_delay  -min $port_min_delay -clock tck_i $tck_in_ports
+set_input_delay  -min $port_min_delay -clock clk_i $clk_in_ports
+set_output_delay -min [expr -$port_min_delay] -clock tck_i $tck_out_ports
+set_output_delay -min [expr -$port_min_delay] -clock clk_i $clk_out_ports
 set_load 0.02 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $tck_in_ports $clk_in_ports]
 

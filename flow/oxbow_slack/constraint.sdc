@@ -1,6 +1,7 @@
 # oxbow_slack timing constraints: clk_i at 50 MHz and core_clk_i at 100 MHz,
-# asynchronous to each other; delays of 30 % of the period on every port,
-# against the clock of the domain the port belongs to.
+# asynchronous to each other; maximum delays of 30 % of the period on every
+# port, against the clock of the domain the port belongs to; minimum delays
+# below.
 set clk_period 20.0
 set core_period 10.0
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
@@ -36,10 +37,22 @@ set_false_path -hold -from [get_clocks core_clk_i] -to [get_clocks clk_i]
 set core_in_ports [get_ports {core_rst_ni viol_i* act_i*}]
 set clk_in_ports [get_ports {rst_ni avs_address_i* avs_read_i avs_write_i avs_writedata_i* \
   avs_byteenable_i*}]
-set_input_delay [expr 0.3 * $core_period] -clock core_clk_i $core_in_ports
-set_input_delay [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
+set_input_delay -max [expr 0.3 * $core_period] -clock core_clk_i $core_in_ports
+set_input_delay -max [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
 # Every output is a clk_i output (delay codes, enables, bus, irq, warning).
-set_output_delay [expr 0.3 * $clk_period] -clock clk_i [all_outputs]
+set_output_delay -max [expr 0.3 * $clk_period] -clock clk_i [all_outputs]
+# Minimum delays: the contract between same-clock neighbours. An input may
+# change 0.09 ns after the ideal clock edge: the fastest clock-to-output of
+# an SG13G2 flop, sg13g2_sdfrbp_1 CLK to Q_N at the fast corner (1.32 V,
+# -40 C; 18.6 ps clock slew, 1 fF: 0.091 ns), with no credit for the
+# sender's clock-tree latency. An output keeps its old value until 0.09 ns
+# after the ideal edge (-min -0.09), so every receiver's input minimum holds.
+# Resets and asynchronous inputs get the same minimum: their removal and
+# first-synchronizer-flop hold checks still time a silicon path.
+set port_min_delay 0.09
+set_input_delay -min $port_min_delay -clock core_clk_i $core_in_ports
+set_input_delay -min $port_min_delay -clock clk_i $clk_in_ports
+set_output_delay -min [expr -$port_min_delay] -clock clk_i [all_outputs]
 set_load 0.02 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $core_in_ports $clk_in_ports]
 

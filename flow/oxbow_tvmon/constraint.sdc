@@ -1,7 +1,8 @@
 # oxbow_tvmon timing constraints: clk_i at 50 MHz; every ring oscillator
 # (ts_clk_i[k], vs_clk_i) as its own clock at 200 MHz, the fastest the
-# instruments run, asynchronous to clk_i and to each other. Delays of 30 % of
-# the period on every port, against the clock of the port's domain.
+# instruments run, asynchronous to clk_i and to each other. Maximum delays of
+# 30 % of the period on every port, against the clock of the port's domain;
+# minimum delays below.
 set clk_period 20.0
 set osc_period 5.0
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
@@ -44,15 +45,28 @@ foreach osc $osc_clocks {
 # Avalon-MM and Avalon-ST inputs.
 set clk_in_ports [get_ports {rst_ni sync_i avs_address_i* avs_read_i avs_write_i avs_writedata_i* \
   avs_byteenable_i* st_ready_i}]
-set_input_delay [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
+# Minimum delays: the contract between same-clock neighbours. An input may
+# change 0.09 ns after the ideal clock edge: the fastest clock-to-output of
+# an SG13G2 flop, sg13g2_sdfrbp_1 CLK to Q_N at the fast corner (1.32 V,
+# -40 C; 18.6 ps clock slew, 1 fF: 0.091 ns), with no credit for the
+# sender's clock-tree latency. An output keeps its old value until 0.09 ns
+# after the ideal edge (-min -0.09), so every receiver's input minimum holds.
+# Resets and asynchronous inputs get the same minimum: their removal and
+# first-synchronizer-flop hold checks still time a silicon path.
+set port_min_delay 0.09
+set_input_delay -max [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
+set_input_delay -min $port_min_delay -clock clk_i $clk_in_ports
 # The domain resets, each against its own oscillator
 foreach port [get_ports ts_rst_ni*] {
   regexp {\[([0-9]+)\]} [get_full_name $port] -> index
-  set_input_delay [expr 0.3 * $osc_period] -clock [get_clocks "ts_clk_i\[$index\]"] $port
+  set_input_delay -max [expr 0.3 * $osc_period] -clock [get_clocks "ts_clk_i\[$index\]"] $port
+  set_input_delay -min $port_min_delay -clock [get_clocks "ts_clk_i\[$index\]"] $port
 }
-set_input_delay [expr 0.3 * $osc_period] -clock [get_clocks vs_clk_i] [get_ports vs_rst_ni]
+set_input_delay -max [expr 0.3 * $osc_period] -clock [get_clocks vs_clk_i] [get_ports vs_rst_ni]
+set_input_delay -min $port_min_delay -clock [get_clocks vs_clk_i] [get_ports vs_rst_ni]
 # Every output is a clk_i output.
-set_output_delay [expr 0.3 * $clk_period] -clock clk_i [all_outputs]
+set_output_delay -max [expr 0.3 * $clk_period] -clock clk_i [all_outputs]
+set_output_delay -min [expr -$port_min_delay] -clock clk_i [all_outputs]
 set_load 0.02 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [concat $clk_in_ports [get_ports {ts_rst_ni* vs_rst_ni}]]
 
