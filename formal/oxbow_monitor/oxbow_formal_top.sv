@@ -31,6 +31,10 @@ module oxbow_formal_top
   localparam int unsigned SPEC_FRAME_BUSY = SYNC_OFS + SPEC_FRAME_CYC;
   localparam int unsigned SPEC_SYNC_LAT = 2;
   localparam int unsigned SPEC_T_FRAME_START = SPEC_SYNC_LAT + 1;
+  localparam int unsigned SPEC_C_SLOT_DONE = SPEC_DISCONNECT + 6;
+  // Frame time of the last slot's C_SLOT_DONE edge: the latest frame start
+  // of the frame after (section 4.3)
+  localparam int unsigned SPEC_T_DONE = SPEC_FRAME_BUSY - SPEC_SLOT_CYC + SPEC_C_SLOT_DONE;
 
   // Widths of the reference model's state (oxbow_frame_ref_chk)
   localparam int unsigned T_W = PERIOD_W + 1;
@@ -41,7 +45,10 @@ module oxbow_formal_top
   localparam logic [T_W-1:0] T_START = T_W'(SPEC_T_FRAME_START);
   localparam logic [T_W-1:0] T_SLOT0 = T_W'(SYNC_OFS);
   localparam logic [T_W-1:0] T_SLOTS_END = T_W'(SYNC_OFS + SPEC_FRAME_CYC);
+  localparam logic [T_W-1:0] T_CYC = T_W'(SPEC_FRAME_CYC);
   localparam logic [T_W-1:0] T_BUSY = T_W'(SPEC_FRAME_BUSY);
+  localparam logic [T_W-1:0] T_DONE_PRE = T_W'(SPEC_T_DONE - 2);
+  localparam logic [T_W-1:0] T_DONE_LAST = T_W'(SPEC_T_DONE - 1);
   localparam logic [T_W-1:0] T_BUSY_LAST = T_W'(SPEC_FRAME_BUSY + SPEC_SYNC_LAT - 1);
   localparam logic [T_W-1:0] T_WAIT_MAX = T_W'(1) << PERIOD_W;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
@@ -102,6 +109,11 @@ module oxbow_formal_top
   logic [  T_W-1:0] ref_t;
   logic             ref_valid;
   logic             ref_real;
+  logic [  T_W-1:0] ref_prev_t;
+  logic             ref_prev_live;
+  logic             ref_pend;
+  logic             ref_started;
+  logic             ref_t3;
   logic             ref_act;
   logic             ref_act_free;
   logic             ref_seen;
@@ -133,6 +145,11 @@ module oxbow_formal_top
       .ref_t_o        (ref_t),
       .ref_valid_o    (ref_valid),
       .ref_real_o     (ref_real),
+      .ref_prev_t_o   (ref_prev_t),
+      .ref_prev_live_o(ref_prev_live),
+      .ref_pend_o     (ref_pend),
+      .ref_started_o  (ref_started),
+      .ref_t3_o       (ref_t3),
       .ref_act_o      (ref_act),
       .ref_act_free_o (ref_act_free),
       .ref_seen_o     (ref_seen),
@@ -174,12 +191,14 @@ module oxbow_formal_top
 
   // ---------------------------------------------------------------------------
   // Reachability (mode cover, one define per task): slot 0 of a sync frame
-  // connects; the last slot disconnects and a free-running frame starts.
-  // The deep covers lie 1,640 edges and more after the reset, so their task
-  // fixes the environment to one path (ENABLE = 1, FRAME_PERIOD = 0, so
-  // P = FRAME_BUSY, one sync pulse after the reset, no reset after the first
-  // step: a sync frame, then a free-running one) and checks from a late step
-  // on only; a witness needs one path, the proofs keep every input free.
+  // connects; the last slot disconnects, the next frame is accepted at
+  // t = FRAME_CYC or free-runs from there, its frame start is deferred and
+  // its slot 0 connects at the edge after the last slot's last cycle.
+  // The deep covers lie 1,630 edges and more after the reset, so their task
+  // fixes the environment to two paths (ENABLE = 1, FRAME_PERIOD = 0, so
+  // P = FRAME_CYC, one sync pulse after the reset and at most one more at
+  // t = FRAME_CYC, no reset after the first step) and checks from a late
+  // step on only; a witness needs one path, the proofs keep every input free.
   // ---------------------------------------------------------------------------
 `ifdef OXB_COVER_SLOT0
   always_comb begin
@@ -189,25 +208,70 @@ module oxbow_formal_top
     end
   end
 `endif
+`ifdef OXB_COVER_NEXT
+  `define OXB_COVER_PATH
+`endif
 `ifdef OXB_COVER_DEEP
-  // Steps since the first, saturating; the sync pulse is high at steps 1
-  // and 2 only, so the design has one path, which the solver follows
-  logic [1:0] env_step_q = 2'd0;
+  `define OXB_COVER_PATH
+`endif
+`ifdef OXB_COVER_EDGE
+  `define OXB_COVER_PATH
+`endif
+`ifdef OXB_COVER_PATH
+  // Steps since the first, saturating. The first sync pulse is high at steps
+  // 1 and 2 (sampled at step 2, the frame's t = 0). In task next a second
+  // pulse is high at steps FRAME_CYC + 1 and + 2, a sync sampled at
+  // t = FRAME_CYC of the first frame, the first edge at which the
+  // specification accepts one; otherwise the next frame free-runs from
+  // t = P = FRAME_CYC. Either next frame has its reference in the first
+  // frame's tail, so its frame start is deferred to the last slot's
+  // C_SLOT_DONE edge and its slot 0 connects at the first frame's
+  // t = FRAME_BUSY. One path each, which the solver follows.
+  localparam int unsigned ENV_W = 16;
+  localparam logic [ENV_W-1:0] ENV_MAX = '1;
+  localparam logic [ENV_W-1:0] ENV_SECOND = ENV_W'(SPEC_FRAME_CYC + 1);
+  logic [ENV_W-1:0] env_step_q = '0;
 
   always_ff @(posedge clk_i) begin
-    if (env_step_q != 2'd3) begin
-      env_step_q <= env_step_q + 2'd1;
+    if (env_step_q != ENV_MAX) begin
+      env_step_q <= env_step_q + ENV_W'(1);
     end
   end
+
+`ifdef OXB_COVER_NEXT
+  localparam bit ENV_SECOND_ON = 1'b1;
+`else
+  localparam bit ENV_SECOND_ON = 1'b0;
+`endif
+  logic env_sync;
+  assign env_sync = (env_step_q == ENV_W'(1)) || (env_step_q == ENV_W'(2))
+                    || (ENV_SECOND_ON && ((env_step_q == ENV_SECOND)
+                                          || (env_step_q == ENV_SECOND + ENV_W'(1))));
 
   always_comb begin
     if (!init_q) begin
       assume (rst_ni && enable_i && (frame_period_i == '0));
-      assume (sync_i == ((env_step_q == 2'd1) || (env_step_q == 2'd2)));
+      assume (sync_i == env_sync);
     end
+    // Each cover names a design event (the timebase frame-start strobe, a
+    // connect) at the edge that the model gives for it: in mode cover the
+    // assertions are not in the model, so a cover of model state alone
+    // would be reached whatever the design does
     if (!init_q && rst_ni) begin
+`ifdef OXB_COVER_DEEP
       c_last_disconnect : cover (ref_disc && (ref_cnt == CNT_ALL));
-      c_free_run_start : cover (tb.frame_start && ref_act_free);
+      c_free_run_start : cover (tb.frame_start && ref_act && ref_act_free);
+      c_frame_start_deferred : cover (tb.frame_start && ref_act && !ref_t3);
+`endif
+`ifdef OXB_COVER_NEXT
+      c_sync_at_frame_cyc :
+      cover (tb.frame_start && ref_act && !ref_act_free && ref_prev_live
+             && (ref_prev_t == ref_t + T_CYC));
+`endif
+`ifdef OXB_COVER_EDGE
+      c_slot0_at_busy_end :
+      cover (ref_strobe && (ref_cnt == '0) && ref_prev_live && (ref_prev_t == T_BUSY));
+`endif
     end
   end
 `endif
@@ -222,7 +286,11 @@ module oxbow_formal_top
   logic [   T_W-1:0] sample_t;
   logic [   T_W-1:0] next_t;  // frame time of the coming edge, which tb describes
   logic [   T_W-1:0] tb_t;  // frame time implied by the timebase position
+  logic [   T_W-1:0] prev_next_t;  // the same in the frame before, while it is live
   logic              in_frame;  // a real frame, after its frame-start edge
+  logic              own_latest;  // the coming edge lies in a slot of the latest frame
+  logic              own_prev;  // the coming edge lies in a slot of the frame before
+  logic [ CNT_W-1:0] cnt_of_slot;  // connects counted by the edge the timebase describes
   logic              tb_in_first;  // the timebase is at a slot's first two cycles
   logic              tb_cyc_in_window;  // the coming edge lies in connect .. disconnect
   logic [NUM_CH-1:0] sw_prev;
@@ -234,7 +302,11 @@ module oxbow_formal_top
   assign sample_t = ref_t - T_ONE;
   assign next_t = ref_t + T_ONE;
   assign tb_t = T_SLOT0 + T_W'(tb.slot_idx) * T_W'(SPEC_SLOT_CYC) + T_W'(tb.slot_cyc);
-  assign in_frame = ref_valid && ref_real && (ref_t >= T_START);
+  assign prev_next_t = ref_prev_t + T_ONE;
+  assign in_frame = ref_valid && ref_real && ref_started;
+  assign own_latest = ref_valid && ref_real && (next_t >= T_SLOT0) && (next_t < T_SLOTS_END);
+  assign own_prev = ref_prev_live && (prev_next_t >= T_SLOT0) && (prev_next_t < T_SLOTS_END);
+  assign cnt_of_slot = CNT_W'(tb.slot_idx) + CNT_W'(!tb_in_first);
   assign tb_in_first = tb.in_slot && (tb.slot_cyc <= CYC_AFTER_CONNECT);
   assign tb_cyc_in_window = tb.in_slot && (tb.slot_cyc >= CYC_AFTER_CONNECT)
                             && (tb.slot_cyc <= CYC_DISCONNECT);
@@ -255,9 +327,22 @@ module oxbow_formal_top
       h_busy : assert (u_frame_sched.busy_q == ref_busy);
       h_stopped : assert (u_frame_sched.stopped_q == ref_stopped);
       h_free_run : assert (u_frame_sched.free_run_q == ref_free_run);
-      h_missing : assert (u_frame_sched.sync_missing_q == (ref_act && ref_act_free));
+      h_missing : assert (u_frame_sched.sync_missing_q == (ref_t3 && ref_act_free));
       h_frame_start : assert (tb.frame_start == ref_act);
-      h_act_t : assert (!ref_act || (ref_real && ref_valid && (ref_t == T_ACT)));
+      // Model state of the frame start: t = 3 or deferred to the previous
+      // frame's C_SLOT_DONE edge, the previous frame at least FRAME_CYC ahead
+      h_act_t :
+      assert (!ref_act || (ref_real && ref_valid && !ref_started && !ref_pend
+                           && ((ref_t == T_ACT) || (ref_prev_live && (ref_prev_t == T_DONE_LAST)))));
+      h_t3 : assert (!ref_t3 || (ref_real && ref_valid && !ref_started && (ref_t == T_ACT)));
+      h_pend :
+      assert (!ref_pend || (ref_real && ref_valid && !ref_started && ref_prev_live
+                            && (ref_prev_t <= T_DONE_PRE)));
+      h_unstarted : assert (!(ref_real && ref_valid && !ref_started) || ref_pend || ref_act);
+      h_started : assert (!ref_started || (ref_real && (ref_t >= T_START)));
+      h_prev :
+      assert (!ref_prev_live || (ref_real && ref_valid && (ref_prev_t <= T_BUSY_LAST)
+                                 && (ref_prev_t >= ref_t + T_CYC)));
       h_lag : assert (!ref_valid || (design_sample_t == sample_t));
       h_t_floor : assert (!ref_valid || (ref_t >= T_ACT));
       h_t_wait : assert (!ref_valid || (ref_t <= T_WAIT_MAX));
@@ -269,11 +354,8 @@ module oxbow_formal_top
       assert (!tb.in_slot
                            || ((int'(tb.slot_idx) < int'(NUM_CH))
                                && (int'(tb.slot_cyc) < int'(SPEC_SLOT_CYC))));
-      h_tb_slot :
-      assert (tb.in_slot
-                          == (ref_valid && ref_real && (next_t >= T_SLOT0)
-                              && (next_t < T_SLOTS_END)));
-      h_tb_time : assert (!tb.in_slot || (tb_t == next_t));
+      h_tb_slot : assert (tb.in_slot == (own_latest || own_prev));
+      h_tb_time : assert (!tb.in_slot || (tb_t == (own_prev ? prev_next_t : next_t)));
       h_tb_connect : assert (tb.connect == (tb.in_slot && (tb.slot_cyc == '0)));
       h_tb_disconnect : assert (tb.disconnect == (tb.in_slot && (tb.slot_cyc == CYC_DISCONNECT)));
       h_start_not_connect : assert (!(tb.frame_start && tb.connect));
@@ -293,11 +375,15 @@ module oxbow_formal_top
       h_since :
       assert (since == (ref_strobe ? AGE_W'(1) : ((ref_age == AGE_MAX) ? AGE_MAX : ref_age + 1'b1)));
       h_in_frame : assert (u_frame_ref_chk.in_frame_q == ((ref_cnt != '0) || ref_strobe));
+      // The previous frame's last slot runs on after the new frame's start,
+      // which clears the count
       h_cnt_in_slot :
-      assert (!tb.in_slot || (ref_cnt == (CNT_W'(tb.slot_idx) + CNT_W'(!tb_in_first))));
+      assert (!tb.in_slot || (ref_cnt == ((own_prev && ref_started) ? '0 : cnt_of_slot)));
       h_cnt_before : assert (!(in_frame && (next_t < T_SLOT0)) || (ref_cnt == '0));
       h_cnt_after :
-      assert (!(ref_seen && !(in_frame && (next_t < T_SLOTS_END))) || (ref_cnt == CNT_ALL));
+      assert (!(ref_seen && !(in_frame && (next_t < T_SLOTS_END))
+                && !(ref_prev_live && !ref_started && (prev_next_t < T_SLOTS_END)))
+              || (ref_cnt == CNT_ALL));
       // Switch drive against the timebase: closed only in connect ..
       // disconnect of the slot's own channel, constant there
       h_sw_window :

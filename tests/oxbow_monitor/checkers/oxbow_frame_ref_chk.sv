@@ -1,7 +1,8 @@
 // oxbow_frame_ref_chk: the frame-start reference model of the specification
-// (section 4.3) and the slot history, checked against oxbow_frame_sched's
-// ports. Bound into every frame_sched instance; the formal harness
-// instantiates it too and reads the model state from its outputs.
+// (section 4.3: frames spaced by FRAME_CYC, deferred frame start, busy window
+// over overlapping frames) and the slot history, checked against
+// oxbow_frame_sched's ports. Bound into every frame_sched instance; the formal
+// harness instantiates it too and reads the model state from its outputs.
 module oxbow_frame_ref_chk
   import oxbow_monitor_pkg::*;
 #(
@@ -30,7 +31,12 @@ module oxbow_frame_ref_chk
     output logic [T_W-1:0] ref_t_o,  // frame time t of the last edge
     output logic ref_valid_o,  // a real or virtual frame counts
     output logic ref_real_o,  // the current frame has slots
-    output logic ref_act_o,  // the last edge was a frame start
+    output logic [T_W-1:0] ref_prev_t_o,  // frame time of the last edge in the frame before
+    output logic ref_prev_live_o,  // the frame before has slots, its busy window runs
+    output logic ref_pend_o,  // a decided frame waits for its frame start
+    output logic ref_started_o,  // the latest frame has had its frame start
+    output logic ref_t3_o,  // the coming edge is t = T_FRAME_START of a new frame
+    output logic ref_act_o,  // the coming edge is a frame-start edge
     output logic ref_act_free_o,  // the frame decided last is free-running
     output logic ref_seen_o,  // a frame start since reset
     output logic ref_busy_o,  // LIVE.RUNNING as specified
@@ -63,9 +69,10 @@ module oxbow_frame_ref_chk
   localparam logic [T_W-1:0] T_ACT = T_W'(SYNC_LAT_SPEC);
   localparam logic [T_W-1:0] T_START = T_W'(T_FRAME_START_SPEC);
   localparam logic [T_W-1:0] T_SLOT0 = T_W'(SYNC_OFS);
+  localparam logic [T_W-1:0] T_CYC = T_W'(FRAME_CYC_SPEC);
   localparam logic [T_W-1:0] T_BUSY = T_W'(FRAME_BUSY_SPEC);
   localparam logic [T_W-1:0] T_BUSY_LAST = T_W'(FRAME_BUSY_SPEC + SYNC_LAT_SPEC - 1);
-  localparam logic [PERIOD_W-1:0] P_BUSY = PERIOD_W'(FRAME_BUSY_SPEC);
+  localparam logic [PERIOD_W-1:0] P_CYC = PERIOD_W'(FRAME_CYC_SPEC);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [AGE_W-1:0] AGE_SLOT = AGE_W'(SLOT_CYC_SPEC);
   localparam logic [AGE_W-1:0] AGE_DISCONNECT = AGE_W'(DISCONNECT_SPEC);
@@ -74,19 +81,45 @@ module oxbow_frame_ref_chk
   // Record pushes and trim update in the slot (section 4.2)
   localparam int unsigned C_PUSH_OFS_SPEC = DISCONNECT_SPEC + 4;
   localparam int unsigned C_PUSH_DLY_SPEC = DISCONNECT_SPEC + 5;
+  localparam int unsigned C_SLOT_DONE_SPEC = C_PUSH_DLY_SPEC + 1;
+  // Frame time of the last slot's C_SLOT_DONE edge, the latest frame start
+  // of the frame after, and the frame time t_q holds two edges before that
+  // edge, when act_d is decided
+  localparam int unsigned T_DONE_SPEC = FRAME_BUSY_SPEC - SLOT_CYC_SPEC + C_SLOT_DONE_SPEC;
+  localparam logic [T_W-1:0] T_DONE_PRE = T_W'(T_DONE_SPEC - 2);
 
   // ---------------------------------------------------------------------------
   // Frame-start model. After edge e: sync_hist_q[0] is sync_i as sampled at
-  // e, t_q the frame time of e. A sync sampled at edge s is decided at
-  // s + SYNC_LAT from the frame time of s and becomes t = 0; a free-running
-  // frame's reference edge is the first edge whose frame time reaches
-  // P = max(FRAME_PERIOD, FRAME_BUSY); leaving reset or STOPPED with ENABLE
-  // set starts a virtual frame (no slots, no busy window) at t = T_FRAME_START.
+  // e, t_q the frame time of e in the latest frame (the one decided last). A
+  // sync sampled at edge s is decided at s + SYNC_LAT from the frame time of
+  // s and becomes t = 0; it is accepted at t >= FRAME_CYC of the current
+  // frame and flagged early below. A free-running frame's reference edge is
+  // the first edge whose frame time reaches P = max(FRAME_PERIOD, FRAME_CYC).
+  // Leaving reset or STOPPED with ENABLE set starts a virtual frame (no
+  // slots, no busy window) at t = T_FRAME_START.
+  //
+  // Frames overlap: a new frame's reference may lie in the previous frame's
+  // tail (t >= FRAME_CYC, before its busy window ends). prev_t_q counts the
+  // previous frame's time on from the decision edge while prev_live_q says
+  // that frame has slots and its busy window is not over. The new frame's
+  // frame-start edge is its t = 3, or, while the previous frame's last slot
+  // has not reached C_SLOT_DONE, that edge (previous frame time T_DONE =
+  // FRAME_BUSY - SLOT_CYC + C_SLOT_DONE), which is the specification's
+  // max(T_FRAME_START, FRAME_BUSY - (SLOT_CYC - C_SLOT_DONE) - t_r); pend_q
+  // marks a decided frame whose frame start is still to come. The model tracks two frames: a third frame's decision needs
+  // t >= FRAME_CYC + SYNC_LAT of the second, when the first one's busy window
+  // (to FRAME_BUSY + SYNC_LAT) is over if SYNC_OFS < FRAME_CYC, which the
+  // elaboration check below requires.
   // ---------------------------------------------------------------------------
   logic [         2:0] sync_hist_q;
   logic [     T_W-1:0] t_q;
   logic                valid_q;
   logic                real_q;
+  logic [     T_W-1:0] prev_t_q;
+  logic                prev_live_q;
+  logic                pend_q;
+  logic                started_q;
+  logic                t3_q;
   logic                act_q;
   logic                act_free_q;
   logic                free_run_q;
@@ -95,7 +128,7 @@ module oxbow_frame_ref_chk
 
   logic                sync_rise;
   logic [     T_W-1:0] sample_t;
-  logic                sample_busy;
+  logic                sample_early;
   logic [PERIOD_W-1:0] period_clamped;
   logic                deadline;
   logic                accept_sync;
@@ -104,6 +137,11 @@ module oxbow_frame_ref_chk
   logic                start_virtual;
   logic [     T_W-1:0] t_d;
   logic                real_d;
+  logic [     T_W-1:0] prev_t_d;
+  logic                prev_live_d;
+  logic                act_d;
+  logic                pend_d;
+  logic                started_d;
   logic                busy_d;
   logic                valid_d;
   logic                busy;
@@ -112,33 +150,58 @@ module oxbow_frame_ref_chk
   // The decision at the coming edge concerns the sync sampled one edge ago
   assign sync_rise = sync_hist_q[1] && !sync_hist_q[2];
   assign sample_t = t_q - T_ONE;
-  assign sample_busy = valid_q && real_q && (sample_t < T_BUSY);
-  assign period_clamped = (frame_period_i > P_BUSY) ? frame_period_i : P_BUSY;
+  assign sample_early = valid_q && real_q && (sample_t < T_CYC);
+  assign period_clamped = (frame_period_i > P_CYC) ? frame_period_i : P_CYC;
   assign deadline = valid_q && (sample_t >= T_W'(period_clamped));
-  assign accept_sync = sync_rise && enable_i && !sample_busy;
+  assign accept_sync = sync_rise && enable_i && !sample_early;
   assign start_free = deadline && enable_i && !accept_sync;
   assign start_frame = accept_sync || start_free;
   assign start_virtual = !valid_q && enable_i && !accept_sync;
 
   always_comb begin
-    t_d    = t_q;
-    real_d = real_q;
+    t_d         = t_q;
+    real_d      = real_q;
+    prev_t_d    = prev_t_q;
+    prev_live_d = prev_live_q;
+    if (prev_live_q) begin
+      prev_t_d    = prev_t_q + T_ONE;
+      prev_live_d = (prev_t_q < T_BUSY_LAST);
+    end
     if (start_frame) begin
-      t_d    = T_ACT;
-      real_d = 1'b1;
+      t_d         = T_ACT;
+      real_d      = 1'b1;
+      // the decision edge in the time of the frame decided before
+      prev_t_d    = (t_q == T_MAX) ? T_MAX : t_q + T_ONE;
+      prev_live_d = valid_q && real_q && (t_q < T_BUSY_LAST);
     end else if (start_virtual) begin
-      t_d    = T_START;
-      real_d = 1'b0;
+      t_d         = T_START;
+      real_d      = 1'b0;
+      prev_live_d = 1'b0;
     end else if (valid_q && (t_q != T_MAX)) begin
       t_d = t_q + T_ONE;
     end
   end
 
-  // Busy window as frame_sched reports it: frame-start edge to FRAME_BUSY + 2
-  assign busy_d = real_d && (t_d >= T_START) && (t_d <= T_BUSY_LAST);
+  // Frame-start edge: the edge after the decision (t = 3) unless the
+  // previous frame's last slot reaches C_SLOT_DONE later; act_d says the
+  // edge after the coming one is the frame-start edge
+  always_comb begin
+    act_d = 1'b0;
+    if (start_frame) begin
+      act_d = !prev_live_d || (t_q >= T_DONE_PRE);
+    end else if (pend_q) begin
+      act_d = (prev_t_q >= T_DONE_PRE);
+    end
+  end
+  assign pend_d = (start_frame || pend_q) && !act_d;
+  assign started_d = act_q || (started_q && !start_frame && !start_virtual);
+
+  // Busy window as frame_sched reports it: from a frame's frame-start edge to
+  // its FRAME_BUSY + 2, the union over the latest and the previous frame
+  assign busy_d = (real_d && started_d && (t_d <= T_BUSY_LAST)) || prev_live_d;
   assign valid_d = enable_i || busy_d;
-  assign busy = real_q && (t_q >= T_START) && (t_q <= T_BUSY_LAST);
-  assign exp_sync_early = sync_rise && sample_busy;
+  assign busy = (real_q && started_q && (t_q <= T_BUSY_LAST)) || prev_live_q;
+  assign exp_sync_early = sync_rise && sample_early;
 
   // ---------------------------------------------------------------------------
   // Slot history on the timebase strobes. strobe_q / disc_q: the last edge
@@ -161,6 +224,11 @@ module oxbow_frame_ref_chk
       t_q         <= '0;
       valid_q     <= 1'b0;
       real_q      <= 1'b0;
+      prev_t_q    <= '0;
+      prev_live_q <= 1'b0;
+      pend_q      <= 1'b0;
+      started_q   <= 1'b0;
+      t3_q        <= 1'b0;
       act_q       <= 1'b0;
       act_free_q  <= 1'b0;
       free_run_q  <= 1'b0;
@@ -177,8 +245,13 @@ module oxbow_frame_ref_chk
       t_q         <= t_d;
       valid_q     <= valid_d;
       real_q      <= real_d;
+      prev_t_q    <= prev_t_d;
+      prev_live_q <= prev_live_d;
+      pend_q      <= pend_d;
+      started_q   <= started_d;
       stopped_q   <= !valid_d;
-      act_q       <= start_frame;
+      t3_q        <= start_frame;
+      act_q       <= act_d;
       if (start_frame) begin
         act_free_q <= start_free;
       end
@@ -224,6 +297,11 @@ module oxbow_frame_ref_chk
   assign ref_t_o = t_q;
   assign ref_valid_o = valid_q;
   assign ref_real_o = real_q;
+  assign ref_prev_t_o = prev_t_q;
+  assign ref_prev_live_o = prev_live_q;
+  assign ref_pend_o = pend_q;
+  assign ref_started_o = started_q;
+  assign ref_t3_o = t3_q;
   assign ref_act_o = act_q;
   assign ref_act_free_o = act_free_q;
   assign ref_seen_o = seen_q;
@@ -240,6 +318,11 @@ module oxbow_frame_ref_chk
   logic unused_inputs;
   assign unused_inputs = ^{tb_o, frame_o.frame_num};
 
+  // The model holds two frames at a time (see the frame-start model above)
+  if (SYNC_OFS >= FRAME_CYC_SPEC) begin : g_model_scope
+    $error("oxbow_frame_ref_chk models two overlapping frames: SYNC_OFS must be below FRAME_CYC");
+  end
+
   // ---------------------------------------------------------------------------
   // Simulation: concurrent assertions (empty under SYNTHESIS)
   // ---------------------------------------------------------------------------
@@ -248,7 +331,7 @@ module oxbow_frame_ref_chk
   `OXB_ASSERT(a_busy_ref, frame_o.busy == busy, clk_i, rst_ni)
   `OXB_ASSERT(a_stopped_ref, frame_o.stopped == stopped_q, clk_i, rst_ni)
   `OXB_ASSERT(a_free_run_ref, frame_o.free_run == free_run_q, clk_i, rst_ni)
-  `OXB_ASSERT(a_sync_missing_ref, sync_missing_o == (act_q && act_free_q), clk_i, rst_ni)
+  `OXB_ASSERT(a_sync_missing_ref, sync_missing_o == (t3_q && act_free_q), clk_i, rst_ni)
   `OXB_ASSERT(a_sync_early_ref, sync_early_o == exp_sync_early, clk_i, rst_ni)
   // Constant slot length against the model's frame time
   `OXB_ASSERT_IMPL(a_slots_per_frame, strobe_q, cnt_q < CNT_ALL, clk_i, rst_ni)
@@ -272,6 +355,15 @@ module oxbow_frame_ref_chk
   `OXB_COVER(c_sync_early, sync_early_o, clk_i, rst_ni)
   `OXB_COVER(c_sync_missing, start_free, clk_i, rst_ni)
   `OXB_COVER(c_sync_at_deadline, accept_sync && deadline, clk_i, rst_ni)
+  // The limits of acceptance, a frame start deferred into the previous
+  // frame's last slot, RUNNING carried from one frame into the next, and
+  // slot 0 connecting at the edge after the previous frame's last slot
+  `OXB_COVER(c_sync_at_frame_cyc, accept_sync && (sample_t == T_CYC), clk_i, rst_ni)
+  `OXB_COVER(c_sync_early_last, exp_sync_early && (sample_t == T_CYC - T_ONE), clk_i, rst_ni)
+  `OXB_COVER(c_frame_start_deferred, act_q && !t3_q, clk_i, rst_ni)
+  `OXB_COVER(c_busy_overlap, started_q && prev_live_q && (prev_t_q == T_BUSY_LAST), clk_i, rst_ni)
+  `OXB_COVER(c_slot0_at_busy_end, strobe_q && (cnt_q == '0) && prev_live_q && (prev_t_q == T_BUSY),
+             clk_i, rst_ni)
   `OXB_COVER(c_stopped, frame_o.stopped, clk_i, rst_ni)
 
   // ---------------------------------------------------------------------------
@@ -285,7 +377,7 @@ module oxbow_frame_ref_chk
       a_busy_ref : assert (frame_o.busy == busy);
       a_stopped_ref : assert (frame_o.stopped == stopped_q);
       a_free_run_ref : assert (frame_o.free_run == free_run_q);
-      a_sync_missing_ref : assert (sync_missing_o == (act_q && act_free_q));
+      a_sync_missing_ref : assert (sync_missing_o == (t3_q && act_free_q));
       a_sync_early_ref : assert (sync_early_o == exp_sync_early);
       if (strobe_q) begin
         a_slots_per_frame : assert (cnt_q < CNT_ALL);
