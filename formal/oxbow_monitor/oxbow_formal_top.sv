@@ -47,6 +47,7 @@ module oxbow_formal_top
   localparam logic [T_W-1:0] T_SLOTS_END = T_W'(SYNC_OFS + SPEC_FRAME_CYC);
   localparam logic [T_W-1:0] T_CYC = T_W'(SPEC_FRAME_CYC);
   localparam logic [T_W-1:0] T_BUSY = T_W'(SPEC_FRAME_BUSY);
+  localparam logic [T_W-1:0] T_DONE = T_W'(SPEC_T_DONE);
   localparam logic [T_W-1:0] T_DONE_PRE = T_W'(SPEC_T_DONE - 2);
   localparam logic [T_W-1:0] T_DONE_LAST = T_W'(SPEC_T_DONE - 1);
   localparam logic [T_W-1:0] T_BUSY_LAST = T_W'(SPEC_FRAME_BUSY + SPEC_SYNC_LAT - 1);
@@ -195,10 +196,11 @@ module oxbow_formal_top
   // t = FRAME_CYC or free-runs from there, its frame start is deferred and
   // its slot 0 connects at the edge after the last slot's last cycle.
   // The deep covers lie 1,630 edges and more after the reset, so their task
-  // fixes the environment to two paths (ENABLE = 1, FRAME_PERIOD = 0, so
-  // P = FRAME_CYC, one sync pulse after the reset and at most one more at
-  // t = FRAME_CYC, no reset after the first step) and checks from a late
-  // step on only; a witness needs one path, the proofs keep every input free.
+  // fixes the environment to one path per task (ENABLE = 1, one sync pulse
+  // after the reset, no reset after the first step; then either FRAME_PERIOD
+  // = 0, so P = FRAME_CYC, or a second sync at t = FRAME_CYC with the
+  // deadline further on) and checks from a late step on only; a witness
+  // needs one path, the proofs keep every input free.
   // ---------------------------------------------------------------------------
 `ifdef OXB_COVER_SLOT0
   always_comb begin
@@ -222,8 +224,8 @@ module oxbow_formal_top
   // 1 and 2 (sampled at step 2, the frame's t = 0). In task next a second
   // pulse is high at steps FRAME_CYC + 1 and + 2, a sync sampled at
   // t = FRAME_CYC of the first frame, the first edge at which the
-  // specification accepts one; otherwise the next frame free-runs from
-  // t = P = FRAME_CYC. Either next frame has its reference in the first
+  // specification accepts one; otherwise FRAME_PERIOD is 0 and the next
+  // frame free-runs from t = P = FRAME_CYC. Either next frame has its reference in the first
   // frame's tail, so its frame start is deferred to the last slot's
   // C_SLOT_DONE edge and its slot 0 connects at the first frame's
   // t = FRAME_BUSY. One path each, which the solver follows.
@@ -238,10 +240,14 @@ module oxbow_formal_top
     end
   end
 
+  // In task next FRAME_PERIOD puts the free-run deadline past the second
+  // sync, so only a sync frame can start at the edge that the cover names
 `ifdef OXB_COVER_NEXT
   localparam bit ENV_SECOND_ON = 1'b1;
+  localparam logic [PERIOD_W-1:0] ENV_PERIOD = PERIOD_W'(SPEC_FRAME_BUSY + 64);
 `else
   localparam bit ENV_SECOND_ON = 1'b0;
+  localparam logic [PERIOD_W-1:0] ENV_PERIOD = '0;
 `endif
   logic env_sync;
   assign env_sync = (env_step_q == ENV_W'(1)) || (env_step_q == ENV_W'(2))
@@ -250,7 +256,7 @@ module oxbow_formal_top
 
   always_comb begin
     if (!init_q) begin
-      assume (rst_ni && enable_i && (frame_period_i == '0));
+      assume (rst_ni && enable_i && (frame_period_i == ENV_PERIOD));
       assume (sync_i == env_sync);
     end
     // Each cover names a design event (the timebase frame-start strobe, a
@@ -340,6 +346,9 @@ module oxbow_formal_top
                             && (ref_prev_t <= T_DONE_PRE)));
       h_unstarted : assert (!(ref_real && ref_valid && !ref_started) || ref_pend || ref_act);
       h_started : assert (!ref_started || (ref_real && (ref_t >= T_START)));
+      // A frame start inside the previous frame's tail is not before its
+      // last slot's C_SLOT_DONE edge
+      h_started_done : assert (!(ref_started && ref_prev_live) || (ref_prev_t >= T_DONE));
       h_prev :
       assert (!ref_prev_live || (ref_real && ref_valid && (ref_prev_t <= T_BUSY_LAST)
                                  && (ref_prev_t >= ref_t + T_CYC)));
