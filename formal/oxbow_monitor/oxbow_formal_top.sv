@@ -333,6 +333,7 @@ module oxbow_formal_top
       h_busy : assert (u_frame_sched.busy_q == ref_busy);
       h_stopped : assert (u_frame_sched.stopped_q == ref_stopped);
       h_free_run : assert (u_frame_sched.free_run_q == ref_free_run);
+      h_start_pend : assert (u_frame_sched.start_pend_q == ref_pend);
       h_missing : assert (u_frame_sched.sync_missing_q == (ref_t3 && ref_act_free));
       h_frame_start : assert (tb.frame_start == ref_act);
       // Model state of the frame start: t = 3 or deferred to the previous
