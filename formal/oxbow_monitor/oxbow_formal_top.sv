@@ -31,6 +31,9 @@ module oxbow_formal_top
   localparam int unsigned SPEC_FRAME_BUSY = SYNC_OFS + SPEC_FRAME_CYC;
   localparam int unsigned SPEC_SYNC_LAT = 2;
   localparam int unsigned SPEC_T_FRAME_START = SPEC_SYNC_LAT + 1;
+  localparam int unsigned SPEC_FRAME_SPACING =
+      (SYNC_OFS > SPEC_FRAME_CYC + SPEC_T_FRAME_START) ? SYNC_OFS - SPEC_T_FRAME_START
+                                                       : SPEC_FRAME_CYC;
   localparam int unsigned SPEC_C_SLOT_DONE = SPEC_DISCONNECT + 6;
   // Frame time of the last slot's C_SLOT_DONE edge: the latest frame start
   // of the frame after (section 4.3)
@@ -45,7 +48,7 @@ module oxbow_formal_top
   localparam logic [T_W-1:0] T_START = T_W'(SPEC_T_FRAME_START);
   localparam logic [T_W-1:0] T_SLOT0 = T_W'(SYNC_OFS);
   localparam logic [T_W-1:0] T_SLOTS_END = T_W'(SYNC_OFS + SPEC_FRAME_CYC);
-  localparam logic [T_W-1:0] T_CYC = T_W'(SPEC_FRAME_CYC);
+  localparam logic [T_W-1:0] T_SPACING = T_W'(SPEC_FRAME_SPACING);
   localparam logic [T_W-1:0] T_BUSY = T_W'(SPEC_FRAME_BUSY);
   localparam logic [T_W-1:0] T_DONE = T_W'(SPEC_T_DONE);
   localparam logic [T_W-1:0] T_DONE_PRE = T_W'(SPEC_T_DONE - 2);
@@ -193,12 +196,13 @@ module oxbow_formal_top
   // ---------------------------------------------------------------------------
   // Reachability (mode cover, one define per task): slot 0 of a sync frame
   // connects; the last slot disconnects, the next frame is accepted at
-  // t = FRAME_CYC or free-runs from there, its frame start is deferred and
-  // its slot 0 connects at the edge after the last slot's last cycle.
+  // t = FRAME_SPACING (FRAME_CYC at the small configuration) or free-runs
+  // from there, its frame start is deferred and its slot 0 connects at the
+  // edge after the last slot's last cycle.
   // The deep covers lie 1,630 edges and more after the reset, so their task
   // fixes the environment to one path per task (ENABLE = 1, one sync pulse
   // after the reset, no reset after the first step; then either FRAME_PERIOD
-  // = 0, so P = FRAME_CYC, or a second sync at t = FRAME_CYC with the
+  // = 0, so P = FRAME_SPACING, or a second sync at t = FRAME_SPACING with the
   // deadline further on) and checks from a late step on only; a witness
   // needs one path, the proofs keep every input free.
   // ---------------------------------------------------------------------------
@@ -222,16 +226,16 @@ module oxbow_formal_top
 `ifdef OXB_COVER_PATH
   // Steps since the first, saturating. The first sync pulse is high at steps
   // 1 and 2 (sampled at step 2, the frame's t = 0). In task next a second
-  // pulse is high at steps FRAME_CYC + 1 and + 2, a sync sampled at
-  // t = FRAME_CYC of the first frame, the first edge at which the
+  // pulse is high at steps FRAME_SPACING + 1 and + 2, a sync sampled at
+  // t = FRAME_SPACING of the first frame, the first edge at which the
   // specification accepts one; otherwise FRAME_PERIOD is 0 and the next
-  // frame free-runs from t = P = FRAME_CYC. Either next frame has its reference in the first
-  // frame's tail, so its frame start is deferred to the last slot's
+  // frame free-runs from t = P = FRAME_SPACING. Either next frame has its
+  // reference in the first frame's tail, so its frame start is deferred to the last slot's
   // C_SLOT_DONE edge and its slot 0 connects at the first frame's
   // t = FRAME_BUSY. One path each, which the solver follows.
   localparam int unsigned ENV_W = 16;
   localparam logic [ENV_W-1:0] ENV_MAX = '1;
-  localparam logic [ENV_W-1:0] ENV_SECOND = ENV_W'(SPEC_FRAME_CYC + 1);
+  localparam logic [ENV_W-1:0] ENV_SECOND = ENV_W'(SPEC_FRAME_SPACING + 1);
   logic [ENV_W-1:0] env_step_q = '0;
 
   always_ff @(posedge clk_i) begin
@@ -272,7 +276,7 @@ module oxbow_formal_top
 `ifdef OXB_COVER_NEXT
       c_sync_at_frame_cyc :
       cover (tb.frame_start && ref_act && !ref_act_free && ref_prev_live
-             && (ref_prev_t == ref_t + T_CYC));
+             && (ref_prev_t == ref_t + T_SPACING));
 `endif
 `ifdef OXB_COVER_EDGE
       c_slot0_at_busy_end :
@@ -337,7 +341,7 @@ module oxbow_formal_top
       h_missing : assert (u_frame_sched.sync_missing_q == (ref_t3 && ref_act_free));
       h_frame_start : assert (tb.frame_start == ref_act);
       // Model state of the frame start: t = 3 or deferred to the previous
-      // frame's C_SLOT_DONE edge, the previous frame at least FRAME_CYC ahead
+      // frame's C_SLOT_DONE edge, the previous frame at least FRAME_SPACING ahead
       h_act_t :
       assert (!ref_act || (ref_real && ref_valid && !ref_started && !ref_pend
                            && ((ref_t == T_ACT) || (ref_prev_live && (ref_prev_t == T_DONE_LAST)))));
@@ -352,7 +356,7 @@ module oxbow_formal_top
       h_started_done : assert (!(ref_started && ref_prev_live) || (ref_prev_t >= T_DONE));
       h_prev :
       assert (!ref_prev_live || (ref_real && ref_valid && (ref_prev_t <= T_BUSY_LAST)
-                                 && (ref_prev_t >= ref_t + T_CYC)));
+                                 && (ref_prev_t >= ref_t + T_SPACING)));
       h_lag : assert (!ref_valid || (design_sample_t == sample_t));
       h_t_floor : assert (!ref_valid || (ref_t >= T_ACT));
       h_t_wait : assert (!ref_valid || (ref_t <= T_WAIT_MAX));

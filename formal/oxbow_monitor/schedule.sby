@@ -1,14 +1,15 @@
 # Frame schedule and switches (spec 4.2, 4.3, 11), over frame_sched and
 # afe_switch with free sync_i, ENABLE, FRAME_PERIOD, masks and reset:
 # constant slot length: every frame starts at its frame-start edge, t = 3
-# after its reference edge (a sync's sample edge at t >= FRAME_CYC of the
-# frame before, or the free-run deadline P = max(FRAME_PERIOD, FRAME_CYC)) or
+# after its reference edge (a sync's sample edge at t >= FRAME_SPACING of the
+# frame before, or the free-run deadline P = max(FRAME_PERIOD, FRAME_SPACING)) or
 # later, at the previous frame's last slot's C_SLOT_DONE edge, from the
-# frame-start reference oxbow_frame_ref_chk; SYNC_EARLY below FRAME_CYC,
+# frame-start reference oxbow_frame_ref_chk; SYNC_EARLY below FRAME_SPACING,
 # SYNC_MISSING at t = 3 of a free-running frame, RUNNING over overlapping
 # frames, FREE_RUN; slot 0 connects at t = SYNC_OFS, slot k SLOT_CYC after
 # slot k-1, NUM_CH slots per frame and none missed, across back-to-back
-# frames (the next reference at t = FRAME_CYC .. FRAME_BUSY and beyond);
+# frames (the next reference at t = FRAME_SPACING .. FRAME_BUSY and beyond;
+# FRAME_SPACING = FRAME_CYC at both configurations);
 # every disconnect C_DISCONNECT after its connect; pushes and trim update at
 # their slot cycles; the slot's own channel switches only there;
 # one channel connected: sw_o and dm_en_o at most one bit, a switch closes

@@ -1,6 +1,6 @@
 // oxbow_frame_ref_chk: the frame-start reference model of the specification
-// (section 4.3: frames spaced by FRAME_CYC, deferred frame start, busy window
-// over overlapping frames) and the slot history, checked against
+// (section 4.3: frames spaced by FRAME_SPACING, deferred frame start, busy
+// window over overlapping frames) and the slot history, checked against
 // oxbow_frame_sched's ports. Bound into every frame_sched instance; the formal
 // harness instantiates it too and reads the model state from its outputs.
 module oxbow_frame_ref_chk
@@ -63,16 +63,21 @@ module oxbow_frame_ref_chk
   localparam int unsigned FRAME_BUSY_SPEC = SYNC_OFS + FRAME_CYC_SPEC;
   localparam int unsigned SYNC_LAT_SPEC = 2;
   localparam int unsigned T_FRAME_START_SPEC = SYNC_LAT_SPEC + 1;
+  // Shortest frame spacing: the slots' length, longer only where the sync
+  // offset exceeds the slots by more than T_FRAME_START
+  localparam int unsigned FRAME_SPACING_SPEC =
+      (SYNC_OFS > FRAME_CYC_SPEC + T_FRAME_START_SPEC) ? SYNC_OFS - T_FRAME_START_SPEC
+                                                       : FRAME_CYC_SPEC;
 
   localparam logic [T_W-1:0] T_MAX = '1;
   localparam logic [T_W-1:0] T_ONE = T_W'(1);
   localparam logic [T_W-1:0] T_ACT = T_W'(SYNC_LAT_SPEC);
   localparam logic [T_W-1:0] T_START = T_W'(T_FRAME_START_SPEC);
   localparam logic [T_W-1:0] T_SLOT0 = T_W'(SYNC_OFS);
-  localparam logic [T_W-1:0] T_CYC = T_W'(FRAME_CYC_SPEC);
+  localparam logic [T_W-1:0] T_SPACING = T_W'(FRAME_SPACING_SPEC);
   localparam logic [T_W-1:0] T_BUSY = T_W'(FRAME_BUSY_SPEC);
   localparam logic [T_W-1:0] T_BUSY_LAST = T_W'(FRAME_BUSY_SPEC + SYNC_LAT_SPEC - 1);
-  localparam logic [PERIOD_W-1:0] P_CYC = PERIOD_W'(FRAME_CYC_SPEC);
+  localparam logic [PERIOD_W-1:0] P_SPACING = PERIOD_W'(FRAME_SPACING_SPEC);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [AGE_W-1:0] AGE_SLOT = AGE_W'(SLOT_CYC_SPEC);
   localparam logic [AGE_W-1:0] AGE_DISCONNECT = AGE_W'(DISCONNECT_SPEC);
@@ -92,24 +97,28 @@ module oxbow_frame_ref_chk
   // Frame-start model. After edge e: sync_hist_q[0] is sync_i as sampled at
   // e, t_q the frame time of e in the latest frame (the one decided last). A
   // sync sampled at edge s is decided at s + SYNC_LAT from the frame time of
-  // s and becomes t = 0; it is accepted at t >= FRAME_CYC of the current
+  // s and becomes t = 0; it is accepted at t >= FRAME_SPACING of the current
   // frame and flagged early below. A free-running frame's reference edge is
-  // the first edge whose frame time reaches P = max(FRAME_PERIOD, FRAME_CYC).
+  // the first edge whose frame time reaches P = max(FRAME_PERIOD,
+  // FRAME_SPACING); a deadline passed with ENABLE = 0 in a busy window starts
+  // its frame at the first edge decided with ENABLE = 1.
   // Leaving reset or STOPPED with ENABLE set starts a virtual frame (no
   // slots, no busy window) at t = T_FRAME_START.
   //
   // Frames overlap: a new frame's reference may lie in the previous frame's
-  // tail (t >= FRAME_CYC, before its busy window ends). prev_t_q counts the
+  // tail (t >= FRAME_SPACING, before its busy window ends). prev_t_q counts the
   // previous frame's time on from the decision edge while prev_live_q says
   // that frame has slots and its busy window is not over. The new frame's
   // frame-start edge is its t = 3, or, while the previous frame's last slot
   // has not reached C_SLOT_DONE, that edge (previous frame time T_DONE =
   // FRAME_BUSY - SLOT_CYC + C_SLOT_DONE), which is the specification's
   // max(T_FRAME_START, FRAME_BUSY - (SLOT_CYC - C_SLOT_DONE) - t_r); pend_q
-  // marks a decided frame whose frame start is still to come. The model tracks two frames: a third frame's decision needs
-  // t >= FRAME_CYC + SYNC_LAT of the second, when the first one's busy window
-  // (to FRAME_BUSY + SYNC_LAT) is over if SYNC_OFS < FRAME_CYC, which the
-  // elaboration check below requires.
+  // marks a decided frame whose frame start is still to come. Only the frame
+  // before the latest is kept: a new decision needs t >= FRAME_SPACING +
+  // SYNC_LAT >= SYNC_OFS - 1 of the latest frame, when the latest frame has
+  // started (at t <= max(T_FRAME_START, SYNC_OFS - 26)), so its busy window,
+  // which ends after any earlier one, covers the earlier frames' RUNNING, and
+  // the new frame start waits for the latest frame's last slot.
   // ---------------------------------------------------------------------------
   logic [         2:0] sync_hist_q;
   logic [     T_W-1:0] t_q;
@@ -150,8 +159,8 @@ module oxbow_frame_ref_chk
   // The decision at the coming edge concerns the sync sampled one edge ago
   assign sync_rise = sync_hist_q[1] && !sync_hist_q[2];
   assign sample_t = t_q - T_ONE;
-  assign sample_early = valid_q && real_q && (sample_t < T_CYC);
-  assign period_clamped = (frame_period_i > P_CYC) ? frame_period_i : P_CYC;
+  assign sample_early = valid_q && real_q && (sample_t < T_SPACING);
+  assign period_clamped = (frame_period_i > P_SPACING) ? frame_period_i : P_SPACING;
   assign deadline = valid_q && (sample_t >= T_W'(period_clamped));
   assign accept_sync = sync_rise && enable_i && !sample_early;
   assign start_free = deadline && enable_i && !accept_sync;
@@ -318,11 +327,6 @@ module oxbow_frame_ref_chk
   logic unused_inputs;
   assign unused_inputs = ^{tb_o, frame_o.frame_num};
 
-  // The model holds two frames at a time (see the frame-start model above)
-  if (SYNC_OFS >= FRAME_CYC_SPEC) begin : g_model_scope
-    $error("oxbow_frame_ref_chk models two overlapping frames: SYNC_OFS must be below FRAME_CYC");
-  end
-
   // ---------------------------------------------------------------------------
   // Simulation: concurrent assertions (empty under SYNTHESIS)
   // ---------------------------------------------------------------------------
@@ -358,8 +362,8 @@ module oxbow_frame_ref_chk
   // The limits of acceptance, a frame start deferred into the previous
   // frame's last slot, RUNNING carried from one frame into the next, and
   // slot 0 connecting at the edge after the previous frame's last slot
-  `OXB_COVER(c_sync_at_frame_cyc, accept_sync && (sample_t == T_CYC), clk_i, rst_ni)
-  `OXB_COVER(c_sync_early_last, exp_sync_early && (sample_t == T_CYC - T_ONE), clk_i, rst_ni)
+  `OXB_COVER(c_sync_at_frame_cyc, accept_sync && (sample_t == T_SPACING), clk_i, rst_ni)
+  `OXB_COVER(c_sync_early_last, exp_sync_early && (sample_t == T_SPACING - T_ONE), clk_i, rst_ni)
   `OXB_COVER(c_frame_start_deferred, act_q && !t3_q, clk_i, rst_ni)
   `OXB_COVER(c_busy_overlap, started_q && prev_live_q && (prev_t_q == T_BUSY_LAST), clk_i, rst_ni)
   `OXB_COVER(c_slot0_at_busy_end, strobe_q && (cnt_q == '0) && prev_live_q && (prev_t_q == T_BUSY),
