@@ -229,23 +229,27 @@ static int fs_running(const ref_state_t *state) {
 
 /* A frame accepted at this edge, its t = 2, with its reference edge at
  * t = t_r of the current frame. A real current frame still in its busy window
- * goes on as the tail: its remaining slots, records and busy window. */
+ * goes on as the tail: its remaining slots, records and busy window.
+ * Frames are spaced by FRAME_SPACING or more (4.3), so a decision comes at
+ * t >= FRAME_SPACING + 2 >= SYNC_OFS - 1 of the current frame, after its
+ * frame start (at t <= max(3, FRAME_CYC - SLOT_CYC + C_SLOT_DONE + 3,
+ * SYNC_OFS - 26)); the frame before it, the older tail, then has at most the
+ * slot edge of this very edge left (handled before this call) and a busy
+ * window inside the current frame's, so it is dropped. */
 static void fs_accept(const ref_state_t *prev, int t_r, int free_run) {
   int t_edge = t_r + OXM_SYNC_LAT;
   ref.tail_valid = 0;
   ref.cur_fs_t = OXM_T_FRAME_START;
   if (prev->cur_valid && !prev->virtual_frame) {
-    /* spec reading: the specification describes two frames at a time (the
-     * current one's tail and the new one). A frame accepted while an older
-     * tail is still busy, or before the current frame has started (only
-     * possible where FRAME_CYC < SYNC_OFS), is outside it: the model stops. */
-    if (prev->tail_valid && prev->tail_t + 1 <= oxm_cfg.frame_busy + OXM_SYNC_LAT - 1) {
-      fprintf(stderr, "%%Error: oxbow C model: a third frame overlaps (FRAME_CYC %d, SYNC_OFS %d)\n",
-              oxm_cfg.frame_cyc, oxm_cfg.sync_ofs);
+    /* Model invariants of the spacing rule above; a stop here is a model
+     * fault, not a reading of the specification. */
+    if (prev->tail_valid && prev->tail_t + 2 < oxm_cfg.frame_busy) {
+      fprintf(stderr, "%%Error: oxbow C model: older frame still has slots at a frame decision (t %d)\n",
+              prev->tail_t + 1);
       exit(1);
     }
     if (!prev->cur_started) {
-      fprintf(stderr, "%%Error: oxbow C model: a frame accepted before the current one started\n");
+      fprintf(stderr, "%%Error: oxbow C model: a frame accepted before the current one started (t_r %d)\n", t_r);
       exit(1);
     }
     if (t_edge <= oxm_cfg.frame_busy + OXM_SYNC_LAT - 1) {
@@ -305,22 +309,23 @@ static void frame_sched_edge(const ref_state_t *prev, int sync_rise, ref_events_
   if (!prev->virtual_frame && prev->start_free_run && t_edge == OXM_T_FRAME_START)
     events->status_set |= ST_SYNC_MISSING;
 
-  /* P = max(FRAME_PERIOD, FRAME_CYC) from the active bank. */
-  period = prev->active.frame_period > oxm_cfg.frame_cyc ? prev->active.frame_period : oxm_cfg.frame_cyc;
+  /* P = max(FRAME_PERIOD, FRAME_SPACING) from the active bank. */
+  period =
+      prev->active.frame_period > oxm_cfg.frame_spacing ? prev->active.frame_period : oxm_cfg.frame_spacing;
   if (sync_rise) {
-    if (!prev->virtual_frame && t_sample < oxm_cfg.frame_cyc) {
-      /* Sampled at t < FRAME_CYC: ignored and flagged, even with ENABLE
+    if (!prev->virtual_frame && t_sample < oxm_cfg.frame_spacing) {
+      /* Sampled at t < FRAME_SPACING: ignored and flagged, even with ENABLE
        * low; timing untouched. */
       events->status_set |= ST_SYNC_EARLY;
     } else if (prev->enable) {
       fs_accept(prev, t_sample, 0);
       accepted = 1;
     }
-    /* spec reading: a sync at t >= FRAME_CYC with ENABLE low, while a frame
+    /* spec reading: a sync at t >= FRAME_SPACING with ENABLE low, while a frame
      * is still busy, is ignored and flags nothing (like one while STOPPED). */
   }
   if (!accepted && prev->enable && t_sample >= period) {
-    /* No sync sampled at t = FRAME_CYC .. P-1: the edge t = P is the reference
+    /* No sync sampled at t = FRAME_SPACING .. P-1: the edge t = P is the reference
      * edge of a free-running frame, acted on at its t = 2.
      * spec reading: where ENABLE was low at t = P + 2 (only possible inside a
      * busy window) and is set again before the window ends, the free-running
@@ -849,6 +854,7 @@ void oxm_ref_edge(int rst_n, int sync, int avs_address, int avs_read, int avs_wr
   ref_state_t prev;
   ref_events_t events;
   int sync_rise;
+  int slot_t;
 
   ref_ensure_init();
   if (!rst_n) {
@@ -872,15 +878,28 @@ void oxm_ref_edge(int rst_n, int sync, int avs_address, int avs_read, int avs_wr
   /* Logic at edge x sees the pins of edge x - 2 (4.1, 4.2, 6.2). */
   sync_rise = prev.sync_ff2 && !prev.sync_ff3;
 
-  frame_sched_edge(&prev, sync_rise, &events);
   /* Slots of the previous frame's tail, else of the current frame; they
-   * never overlap (4.3). */
-  if (ref.tail_valid && ref.tail_t >= oxm_cfg.sync_ofs && ref.tail_t < oxm_cfg.frame_busy) {
-    slot_edge(&prev, ref.tail_t, prev.comp_ff2, prev.finish_ff2, dm_code, &events);
-  } else if (ref.cur_valid && !ref.virtual_frame && ref.frame_t >= oxm_cfg.sync_ofs &&
-             ref.frame_t < oxm_cfg.frame_busy) {
-    slot_edge(&prev, ref.frame_t, prev.comp_ff2, prev.finish_ff2, dm_code, &events);
+   * never overlap (4.3). Frame times advance by one at every edge, a frame
+   * accepted here has no slot yet, so this edge's slot is taken from the
+   * frames as held before it: a tail dropped by a decision at this edge
+   * still runs its edge. */
+  slot_t = -1;
+  if (!prev.stopped && prev.tail_valid && prev.tail_t + 1 >= oxm_cfg.sync_ofs &&
+      prev.tail_t + 1 < oxm_cfg.frame_busy) {
+    slot_t = prev.tail_t + 1;
   }
+  if (!prev.stopped && prev.cur_valid && !prev.virtual_frame && prev.frame_t + 1 >= oxm_cfg.sync_ofs &&
+      prev.frame_t + 1 < oxm_cfg.frame_busy) {
+    if (slot_t >= 0) {
+      fprintf(stderr, "%%Error: oxbow C model: two frames' slots at one edge (t %d and %d)\n", slot_t,
+              prev.frame_t + 1);
+      exit(1);
+    }
+    slot_t = prev.frame_t + 1;
+  }
+
+  frame_sched_edge(&prev, sync_rise, &events);
+  if (slot_t >= 0) slot_edge(&prev, slot_t, prev.comp_ff2, prev.finish_ff2, dm_code, &events);
   result_fifo_edge(&events, aso_ready);
   csr_edge(&prev, avs_address, avs_read, avs_write, (uint32_t)avs_writedata, avs_byteenable, &events);
 
