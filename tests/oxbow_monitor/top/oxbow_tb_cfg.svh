@@ -10,6 +10,7 @@ localparam int unsigned STEP_CYC = CFG.step_cyc;
 localparam int unsigned STEPS = CFG.steps;
 localparam int unsigned SLOT_CYC = CFG.slot_cyc;
 localparam int unsigned FRAME_CYC = CFG.frame_cyc;
+localparam int unsigned FRAME_SPACING = CFG.frame_spacing;
 localparam int unsigned FRAME_BUSY = CFG.frame_busy;
 localparam int unsigned C_CONNECT = 0;
 localparam int unsigned C_FIRST_STEP = CONNECT_CYC;

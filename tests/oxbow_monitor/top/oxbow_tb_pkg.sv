@@ -49,6 +49,7 @@ package oxbow_tb_pkg;
     int unsigned steps;
     int unsigned slot_cyc;
     int unsigned frame_cyc;
+    int unsigned frame_spacing;
     int unsigned frame_busy;
     int unsigned c_disconnect;
     int unsigned c_push_ofs;
@@ -77,6 +78,10 @@ package oxbow_tb_pkg;
     cfg.c_disconnect = CONNECT_CYC + cfg.steps * cfg.step_cyc;
     cfg.slot_cyc = cfg.c_disconnect + REPORT_CYC;
     cfg.frame_cyc = num_ch * cfg.slot_cyc;
+    // Shortest frame spacing (4.3): the slots' length, longer only where the
+    // sync offset exceeds them by more than T_FRAME_START
+    cfg.frame_spacing = (sync_ofs > cfg.frame_cyc + T_FRAME_START) ? sync_ofs - T_FRAME_START :
+        cfg.frame_cyc;
     cfg.frame_busy = sync_ofs + cfg.frame_cyc;
     cfg.c_push_ofs = cfg.c_disconnect + 4;
     cfg.c_push_dly = cfg.c_disconnect + 5;

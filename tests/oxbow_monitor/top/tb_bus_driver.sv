@@ -13,11 +13,12 @@ module tb_bus_driver
 
   localparam time CLK_PERIOD = 20ns;
   localparam int RESET_SETTLE_EDGES = 4;  // bus idle after release (two-flop sync + margin)
-  // Random FRAME_PERIOD writes of the soak: from 1,000 cycles under FRAME_CYC
-  // (clamped up to it) through the previous frame's tail (FRAME_CYC ..
-  // FRAME_BUSY) to 25,000 at the defaults, a little above FRAME_BUSY when it
-  // is longer; never negative where FRAME_CYC is shorter than 1,000
-  localparam int PERIOD_RAND_LO = (int'(FRAME_CYC) > 1000) ? int'(FRAME_CYC) - 1000 : 0;
+  // Random FRAME_PERIOD writes of the soak: from 1,000 cycles under
+  // FRAME_SPACING (clamped up to it) through the previous frame's tail
+  // (FRAME_SPACING .. FRAME_BUSY) to 25,000 at the defaults, a little above
+  // FRAME_BUSY when it is longer; never negative where FRAME_SPACING is
+  // shorter than 1,000
+  localparam int PERIOD_RAND_LO = (int'(FRAME_SPACING) > 1000) ? int'(FRAME_SPACING) - 1000 : 0;
   localparam int PERIOD_RAND_HI = (int'(FRAME_BUSY) + 3240 > 25_000) ? int'(FRAME_BUSY) + 3240 :
       25_000;
 

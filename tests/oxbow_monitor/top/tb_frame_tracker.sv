@@ -2,7 +2,12 @@
 // early sync, free-run deadline, STOPPED, frame start deferred behind the
 // previous frame's last slot, shadow transfer of the registers that shape
 // timing) giving the reference edge of every frame and the expected strobe,
-// switch and monitor-enable waveforms.
+// switch and monitor-enable waveforms. Frames are spaced by FRAME_SPACING or
+// more; where SYNC_OFS exceeds FRAME_CYC, a frame's slots can all follow the
+// next frame's reference edge, and at SYNC_OFS = FRAME_CYC + 1 .. + 5 the
+// last edges of its last slot can follow the reference edge after that one,
+// so three frames are tracked: the current one, the previous one (the tail)
+// and the one before it while it still has slot edges.
 module tb_frame_tracker
   import oxbow_tb_pkg::*;
 #(
@@ -27,9 +32,13 @@ module tb_frame_tracker
   bit tail_valid;
   longint tail_ref;
   int tail_frame_num;
+  // The frame before the tail while it has slot edges left
+  bit old_valid;
+  longint old_ref;
+  int old_frame_num;
   int trk_deferred_starts;  // frames whose frame start came after t = 3
-  int trk_tail_syncs;  // syncs accepted at FRAME_CYC <= t < FRAME_BUSY
-  int trk_last_early;  // syncs at t = FRAME_CYC - 1 (the latest early one)
+  int trk_tail_syncs;  // syncs accepted at FRAME_SPACING <= t < FRAME_BUSY
+  int trk_last_early;  // syncs at t = FRAME_SPACING - 1 (the latest early one)
   bit trk_sync_prev;
   int trk_early_syncs;
   int trk_missing;
@@ -71,7 +80,7 @@ module tb_frame_tracker
   function automatic int clamp_period(logic [31:0] period);
     int value;
     value = int'(period & MASK_FRAME_PERIOD);
-    return (value < int'(FRAME_CYC)) ? int'(FRAME_CYC) : value;
+    return (value < int'(FRAME_SPACING)) ? int'(FRAME_SPACING) : value;
   endfunction
 
   function automatic void shadow_transfer();
@@ -118,6 +127,10 @@ module tb_frame_tracker
     longint t_r;
     longint start_t;
     start_t = T_FRAME_START;
+    // The tail becomes the old frame while its slots run on
+    old_valid = tail_valid && (edge_no - tail_ref < longint'(FRAME_BUSY));
+    old_ref = tail_ref;
+    old_frame_num = tail_frame_num;
     tail_valid = 1'b0;
     if (trk_valid && !trk_virtual) begin
       t_r = edge_no - trk_ref;
@@ -151,6 +164,7 @@ module tb_frame_tracker
     trk_free_run = 1'b0;
     trk_start_edge = ref_edge + T_FRAME_START;
     tail_valid = 1'b0;
+    old_valid = 1'b0;
   endfunction
 
   // One rising edge, with the pins as sampled at it
@@ -167,6 +181,7 @@ module tb_frame_tracker
     if (!dif.rst_ni) begin
       trk_valid = 1'b0;
       tail_valid = 1'b0;
+      old_valid = 1'b0;
       trk_stopped = 1'b0;
       trk_frame_num = 0;
       trk_sync_prev = 1'b0;
@@ -184,6 +199,7 @@ module tb_frame_tracker
     trk_sync_prev = dif.sync_i;
     // The previous frame's busy window ends at its t = FRAME_BUSY + 2
     if (tail_valid && cycle - tail_ref >= longint'(FRAME_BUSY) + SYNC_LAT) tail_valid = 1'b0;
+    if (old_valid && cycle - old_ref >= longint'(FRAME_BUSY)) old_valid = 1'b0;
     frame_t = cycle - trk_ref;
     if (trk_stopped) begin
       if (sync_rise) stopped_syncs++;
@@ -199,11 +215,11 @@ module tb_frame_tracker
       end
     end else if (trk_valid) begin
       if (sync_rise) begin
-        if (!trk_virtual && frame_t < FRAME_CYC) begin
-          // Sampled at t < FRAME_CYC: ignored and flagged
+        if (!trk_virtual && frame_t < FRAME_SPACING) begin
+          // Sampled at t < FRAME_SPACING: ignored and flagged
           trk_early_syncs++;
-          if (frame_t == longint'(FRAME_CYC) - 1) trk_last_early++;
-          u_cov.sample_sync((frame_t == longint'(FRAME_CYC) - 1) ? 5 : 0);
+          if (frame_t == longint'(FRAME_SPACING) - 1) trk_last_early++;
+          u_cov.sample_sync((frame_t == longint'(FRAME_SPACING) - 1) ? 5 : 0);
         end else if (mir_enable) begin
           if (!trk_virtual && frame_t < FRAME_BUSY) u_cov.sample_sync(4);
           start_frame(cycle, 1'b0, !trk_virtual && frame_t == trk_period);
@@ -228,10 +244,14 @@ module tb_frame_tracker
         trk_valid   = 1'b0;
       end
     end
-    // Expected slot outputs of this edge: the tail's last slot, else the
-    // current frame's slots (they never overlap)
+    // Expected slot outputs of this edge: the old frame's last slot, the
+    // tail's slots, else the current frame's slots (they never overlap)
     slot_frame_t = -1;
-    if (tail_valid && cycle - tail_ref >= SYNC_OFS && cycle - tail_ref < SYNC_OFS + FRAME_CYC) begin
+    if (old_valid && cycle - old_ref >= SYNC_OFS && cycle - old_ref < SYNC_OFS + FRAME_CYC) begin
+      slot_frame_t  = cycle - old_ref;
+      exp_frame_num = old_frame_num;
+    end else if (tail_valid && cycle - tail_ref >= SYNC_OFS &&
+                 cycle - tail_ref < SYNC_OFS + FRAME_CYC) begin
       slot_frame_t  = cycle - tail_ref;
       exp_frame_num = tail_frame_num;
     end else if (trk_valid && !trk_virtual && frame_t >= SYNC_OFS && frame_t < SYNC_OFS + FRAME_CYC) begin
@@ -266,6 +286,7 @@ module tb_frame_tracker
   initial begin
     rst_seen_low = 1'b0;
     tail_valid   = 1'b0;
+    old_valid    = 1'b0;
     mirror_reset();
   end
 

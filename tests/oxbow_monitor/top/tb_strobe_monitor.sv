@@ -29,13 +29,15 @@ module tb_strobe_monitor
   endfunction
 
   // Distance of this edge from the nearest scheduled connect edge, of the
-  // current frame or of the previous one's tail
+  // current frame, of the previous one's tail or of the frame before it
   function automatic int strobe_distance();
     int distance;
     if (!u_trk.trk_valid || u_trk.trk_virtual) return int'(FAR_EDGE);
     distance = ref_distance(u_trk.trk_ref);
     if (u_trk.tail_valid && ref_distance(u_trk.tail_ref) < distance)
       distance = ref_distance(u_trk.tail_ref);
+    if (u_trk.old_valid && ref_distance(u_trk.old_ref) < distance)
+      distance = ref_distance(u_trk.old_ref);
     return distance;
   endfunction
 

@@ -2,9 +2,9 @@
 // next frame is made at the frame-start edge of every frame (t = 3, or
 // later behind the previous frame's last slot; t = 3 of virtual ones), so
 // the soak's early, late, missing and deadline syncs follow the frame in
-// progress. Frames are spaced by FRAME_CYC or more (4.3): the soak's syncs
-// land from t = FRAME_CYC, inside the previous frame's tail, to beyond
-// FRAME_BUSY, and its early ones up to t = FRAME_CYC - 1.
+// progress. Frames are spaced by FRAME_SPACING or more (4.3): the soak's
+// syncs land from t = FRAME_SPACING, inside the previous frame's tail, to
+// beyond FRAME_BUSY, and its early ones up to t = FRAME_SPACING - 1.
 module tb_sync_gen
   import oxbow_tb_pkg::*;
 #(
@@ -16,13 +16,15 @@ module tb_sync_gen
 
   localparam int FIRST_SYNC_GAP = 20;  // virtual frame t = 3 to the first sync
   localparam int NOMINAL_SYNC_MARGIN = 8;  // nominal period beyond FRAME_BUSY
-  // Free-run deadline P of the reset FRAME_PERIOD (clamped to FRAME_CYC)
-  localparam int P_RESET = (int'(FRAME_CYC) > int'(FRAME_PERIOD_RST)) ? int'(FRAME_CYC) :
+  // Free-run deadline P of the reset FRAME_PERIOD (clamped to FRAME_SPACING)
+  localparam int P_RESET = (int'(FRAME_SPACING) > int'(FRAME_PERIOD_RST)) ? int'(FRAME_SPACING) :
       int'(FRAME_PERIOD_RST);
-  // Latest random early sync of the soak (the directed ones reach FRAME_CYC - 1)
-  localparam int EARLY_SYNC_LATEST = (int'(FRAME_CYC) - 400 > 40) ? int'(FRAME_CYC) - 400 : 40;
-  // Accepted syncs of the soak: t = FRAME_CYC .. FRAME_BUSY + 300
-  localparam int ACCEPT_SPAN = int'(FRAME_BUSY) - int'(FRAME_CYC) + 300;
+  // Latest random early sync of the soak (the directed ones reach
+  // FRAME_SPACING - 1)
+  localparam int EARLY_SYNC_LATEST = (int'(FRAME_SPACING) - 400 > 40) ?
+      int'(FRAME_SPACING) - 400 : 40;
+  // Accepted syncs of the soak: t = FRAME_SPACING .. FRAME_BUSY + 300
+  localparam int ACCEPT_SPAN = int'(FRAME_BUSY) - int'(FRAME_SPACING) + 300;
   // Pulse widths of the soak (sync high 2 to 4 edges) and the gap after one
   localparam int PULSE_GAP = 8;
   localparam int MAX_SYNC_WIDTH = 7;
@@ -79,19 +81,20 @@ module tb_sync_gen
           // at or after FRAME_BUSY: the frame starts at t = 3
           sync_schedule(base + FRAME_BUSY + rnd_range(0, 300), rnd_range(2, 4));
         end else if (pick < 54) begin
-          // inside the previous frame's tail, FRAME_CYC <= t < FRAME_BUSY + 300
-          sync_schedule(base + FRAME_CYC + rnd_range(0, ACCEPT_SPAN), rnd_range(2, 4));
+          // inside the previous frame's tail, FRAME_SPACING <= t < FRAME_BUSY + 300
+          sync_schedule(base + FRAME_SPACING + rnd_range(0, ACCEPT_SPAN), rnd_range(2, 4));
         end else if (pick < 58) begin
-          // exactly at t = FRAME_CYC: slot 0 right after the last slot
-          sync_schedule(base + FRAME_CYC, rnd_range(2, 4));
+          // exactly at t = FRAME_SPACING: the earliest frame start (slot 0
+          // right after the last slot where FRAME_SPACING = FRAME_CYC)
+          sync_schedule(base + FRAME_SPACING, rnd_range(2, 4));
         end else if (pick < 66) begin
           if (early_lo < EARLY_SYNC_LATEST)
             sync_schedule(base + rnd_range(early_lo, EARLY_SYNC_LATEST), rnd_range(2, 4));
-          sync_schedule(base + FRAME_CYC + rnd_range(0, ACCEPT_SPAN), rnd_range(2, 4));
+          sync_schedule(base + FRAME_SPACING + rnd_range(0, ACCEPT_SPAN), rnd_range(2, 4));
         end else if (pick < 74) begin
           // the latest early sync, then one accepted
-          sync_schedule(base + FRAME_CYC - 1, 2);
-          sync_schedule(base + FRAME_CYC + 3 + rnd_range(0, 50), 2);
+          sync_schedule(base + FRAME_SPACING - 1, 2);
+          sync_schedule(base + FRAME_SPACING + 3 + rnd_range(0, 50), 2);
         end else if (pick < 82) begin
           // missing: the deadline starts a free-running frame
         end else if (pick < 90) begin

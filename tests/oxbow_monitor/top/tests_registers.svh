@@ -450,7 +450,7 @@ task automatic test_reset_bank_free_run();
   int spare_expected;
   logic [TRIM_W-1:0] trim_expected[NUM_CH];
   bit ok;
-  period = (FRAME_PERIOD_RST > FRAME_CYC) ? int'(FRAME_PERIOD_RST) : int'(FRAME_CYC);
+  period = (FRAME_PERIOD_RST > FRAME_SPACING) ? int'(FRAME_PERIOD_RST) : int'(FRAME_SPACING);
   ch_floor = 0;
   ch_ok = 1 % int'(NUM_CH);
   ch_sm = 2 % int'(NUM_CH);

@@ -83,9 +83,9 @@ task automatic test_reset_mid_search();
 endtask
 
 // ---------------------------------------------------------- sync_spacing --
-// Frames spaced by FRAME_CYC (section 4.3): syncs FRAME_CYC or more apart
-// each start a frame, the free-run period clamps at FRAME_CYC, a sync at
-// t = FRAME_CYC - 1 is early. Expected edges, frame numbers, flags and banks
+// Frames spaced by FRAME_SPACING (section 4.3): syncs FRAME_SPACING or more
+// apart each start a frame, the free-run period clamps at FRAME_SPACING, a
+// sync at t = FRAME_SPACING - 1 is early. Expected edges, frame numbers, flags and banks
 // come from 4.2, 4.3, 4.4 and 9.2 directly (not from the tracker); every
 // port is compared with the C model at every edge as in every test.
 
@@ -117,21 +117,28 @@ endfunction
 
 // Spacings: the defect's figures at the defaults, with the last deferred and
 // the first undeferred frame start (t_r = FRAME_BUSY - 30, - 29); elsewhere
-// FRAME_CYC plus the same landmarks of the configuration
+// FRAME_SPACING, FRAME_SPACING + 1 and the same landmarks of the
+// configuration, those in [FRAME_SPACING, FRAME_BUSY)
 function automatic void ss_spacings(ref int spacing[$]);
   int cand[$];
   spacing.delete();
   if (NUM_CH == 16 && SLOT_CYC == 1344 && SYNC_OFS == 256) begin
     cand = '{21_504, 21_505, 21_522, 21_704, 21_730, 21_731, 21_748, 21_759};
   end else begin
-    cand = '{0, 1, int'(SYNC_OFS) - 30, int'(SYNC_OFS) - 29, int'(SYNC_OFS) - 1};
-    foreach (cand[idx]) cand[idx] = int'(FRAME_CYC) + ((cand[idx] < 0) ? 0 : cand[idx]);
+    cand = '{
+        int'(FRAME_SPACING),
+        int'(FRAME_SPACING) + 1,
+        int'(FRAME_BUSY) - 30,
+        int'(FRAME_BUSY) - 29,
+        int'(FRAME_BUSY) - 1
+    };
   end
   foreach (cand[idx]) begin
     bit seen;
     seen = 1'b0;
     foreach (spacing[jdx]) if (spacing[jdx] == cand[idx]) seen = 1'b1;
-    if (!seen && cand[idx] < int'(FRAME_BUSY)) spacing.push_back(cand[idx]);
+    if (!seen && cand[idx] >= int'(FRAME_SPACING) && cand[idx] < int'(FRAME_BUSY))
+      spacing.push_back(cand[idx]);
   end
 endfunction
 
@@ -323,7 +330,7 @@ task automatic ss_case_a(int spacing);
                i + 1
                ));
   end
-  wait_edge(refs[SS_FRAMES-1] + FRAME_CYC);
+  wait_edge(refs[SS_FRAMES-1] + FRAME_SPACING);
   ss_expect_status(1'b0, 1'b0, {what, " after the last sync"});
   wait_edge(refs[SS_FRAMES] + T_FRAME_START + 2);
   ss_expect_status(1'b0, 1'b1, {what, " after the deadline frame's t = 3"});
@@ -333,8 +340,8 @@ task automatic ss_case_a(int spacing);
   ss_check_records(epoch, refs, free_run, ch_en, last_edge, what);
 endtask
 
-// Case B: FRAME_PERIOD = P (clamped to FRAME_CYC) before one sync at s0, then
-// no sync: free-running frames every max(P, FRAME_CYC) cycles
+// Case B: FRAME_PERIOD = P (clamped to FRAME_SPACING) before one sync at s0,
+// then no sync: free-running frames every max(P, FRAME_SPACING) cycles
 task automatic ss_case_b(int period_written);
   longint s0;
   longint refs[$];
@@ -343,8 +350,9 @@ task automatic ss_case_b(int period_written);
   longint period;
   longint last_edge;
   string what;
-  what   = $sformatf("Case B FRAME_PERIOD=%0d", period_written);
-  period = (period_written < int'(FRAME_CYC)) ? longint'(FRAME_CYC) : longint'(period_written);
+  what = $sformatf("Case B FRAME_PERIOD=%0d", period_written);
+  period = (period_written < int'(FRAME_SPACING)) ? longint'(FRAME_SPACING) :
+      longint'(period_written);
   ss_restart(s0);
   u_bus.csr_write(A_FRAME_PERIOD, period_written);
   u_sync.sync_schedule(s0, rnd_range(2, 7));
@@ -365,7 +373,7 @@ task automatic ss_case_b(int period_written);
   ss_expect_status(1'b0, 1'b1, {what, " at the end"});
 endtask
 
-// A sync at t = FRAME_CYC - 1 is early: flagged, ignored, the deadline
+// A sync at t = FRAME_SPACING - 1 is early: flagged, ignored, the deadline
 // frame follows
 task automatic ss_case_early();
   longint s0;
@@ -374,17 +382,17 @@ task automatic ss_case_early();
   logic [31:0] ch_en[$];
   longint last_edge;
   string what;
-  what = "sync at t = FRAME_CYC - 1";
+  what = "sync at t = FRAME_SPACING - 1";
   ss_restart(s0);
   u_bus.csr_write(A_FRAME_PERIOD, SS_PERIOD_A);
   u_sync.sync_schedule(s0, rnd_range(2, 7));
-  u_sync.sync_schedule(s0 + FRAME_CYC - 1, rnd_range(2, 7));
+  u_sync.sync_schedule(s0 + FRAME_SPACING - 1, rnd_range(2, 7));
   refs = '{s0, s0 + SS_PERIOD_A};
   free_run = '{1'b0, 1'b1};
   ch_en = '{mask_ch_en(CFG), mask_ch_en(CFG)};
   // SYNC_EARLY is set at t_s + 2; a read sampled there still sees it clear
-  wait_edge(s0 + FRAME_CYC - 1 + SYNC_LAT - 1);
-  u_bus.csr_read_at(A_STATUS, ss_dummy, s0 + FRAME_CYC - 1 + SYNC_LAT);
+  wait_edge(s0 + FRAME_SPACING - 1 + SYNC_LAT - 1);
+  u_bus.csr_read_at(A_STATUS, ss_dummy, s0 + FRAME_SPACING - 1 + SYNC_LAT);
   if (ss_dummy[ST_SYNC_EARLY] !== 1'b0) ss_error({what, ": SYNC_EARLY before its event edge"});
   ss_expect_status(1'b1, 1'b0, {what, " after it"});
   last_edge = refs[1] + FRAME_BUSY + 40;
@@ -399,7 +407,8 @@ task automatic test_sync_spacing();
   int periods_b[$];
   ss_spacings(spacing);
   periods_b = spacing;
-  periods_b.push_back(int'(FRAME_CYC) - 100);  // clamped up to FRAME_CYC
+  // clamped up to FRAME_SPACING
+  periods_b.push_back((int'(FRAME_SPACING) > 100) ? int'(FRAME_SPACING) - 100 : 0);
   init_bench(
       longint'(spacing.size() + periods_b.size() + 1) * (6 * SS_PERIOD_A + 10_000) + 100_000);
   u_plant.plan_mode = PLAN_UNIFORM;
