@@ -2,16 +2,23 @@
 // reference of the frame states, events and timebase, written from the
 // specification, is compared with the unit at every edge while syncs, enable,
 // frame period and reset are driven through directed and random frames.
-// Frames are spaced by FRAME_CYC or more (4.3): a sync at t >= FRAME_CYC starts
-// a frame inside the current one's tail, whose frame start waits for the
-// last slot's records (c = C_SLOT_DONE).
+// Frames are spaced by FRAME_SPACING or more (4.3): a sync at t >=
+// FRAME_SPACING starts a frame inside the current one's tail, whose frame
+// start waits for the last slot's records (c = C_SLOT_DONE). Where SYNC_OFS
+// exceeds FRAME_CYC + 3, FRAME_SPACING = SYNC_OFS - 3 and the current frame's
+// slots can all lie after the next frame's reference edge.
 
 module tb_frame_sched #(
     parameter int unsigned NUM_CH = 16,
     parameter int unsigned DAC_BITS = 10,
     parameter int unsigned SETTLE_CYC = 16,
     parameter int unsigned SM_SETTINGS = 4,
-    parameter int unsigned SYNC_OFS = 256
+    parameter int unsigned SYNC_OFS = 256,
+    // Parameters of oxbow_monitor that frame_sched does not take: accepted so
+    // that a configuration line of tests/cases/oxbow_monitor/configs.list
+    // applies to this bench as it is
+    parameter int unsigned TDC_TAPS = 8,
+    parameter int unsigned FIFO_DEPTH = 32
 );
   import oxbow_monitor_pkg::*;
   import oxbow_unit_tb_pkg::*;
@@ -23,10 +30,14 @@ module tb_frame_sched #(
       NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, SYNC_OFS
   );
   localparam int unsigned FRAME_CYC = spec_frame_cyc(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
+  localparam int unsigned T_FRAME_START = SPEC_T_FRAME_START;
+  // FRAME_SPACING = max(FRAME_CYC, SYNC_OFS - T_FRAME_START), the shortest
+  // frame spacing (section 2)
+  localparam int unsigned FRAME_SPACING = (SYNC_OFS > FRAME_CYC + T_FRAME_START) ?
+      SYNC_OFS - T_FRAME_START : FRAME_CYC;
   // C_SLOT_DONE = C_PUSH_DLY + 1 = C_DISCONNECT + 6: a slot's records are pushed
   localparam int unsigned C_SLOT_DONE = spec_c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS) + 6;
   localparam int unsigned SYNC_LAT = SPEC_SYNC_LAT;
-  localparam int unsigned T_FRAME_START = SPEC_T_FRAME_START;
   localparam int unsigned FRAME_NUM_W = 16;  // frame number modulo 2^16
   localparam int unsigned PERIOD_W = SPEC_PERIOD_W;
   localparam logic [PERIOD_W-1:0] FRAME_PERIOD_RST = PERIOD_W'(SPEC_FRAME_PERIOD_RST);
@@ -37,7 +48,7 @@ module tb_frame_sched #(
   localparam int unsigned DEFAULT_FRAMES = 36;
   localparam int unsigned MAX_ERRORS_SHOWN = 30;
   localparam longint FB = longint'(FRAME_BUSY);
-  localparam longint FC = longint'(FRAME_CYC);
+  localparam longint FS = longint'(FRAME_SPACING);
   localparam longint SLOT_TAIL = longint'(SLOT_CYC) - longint'(C_SLOT_DONE);
   localparam longint NO_VARIATION_REF = 64'd1 << 40;
   // Early pulses stay this far from each other and from the busy-window end
@@ -45,17 +56,26 @@ module tb_frame_sched #(
   localparam int unsigned MAX_PULSE_LEN = 8;
   // Enable changes stay this far from every sync decision and deadline
   localparam int unsigned ENABLE_GUARD = 6;
+  // Spans of the ENABLE cleared in a busy window, scaled to short frames: the
+  // early pulses after it and the toggle's gap (1,000 at the defaults), the
+  // earliest clear (300) and the latest (FRAME_SPACING - 3 spans)
+  localparam int STOP_SPAN = (FRAME_SPACING / 8 < 1000) ? int'(FRAME_SPACING / 8) : 1000;
+  localparam int STOP_T_LO = (STOP_SPAN < 300) ? STOP_SPAN : 300;
+  localparam int STOP_T_HI = int'(FRAME_SPACING) - 3 * STOP_SPAN;
+  // Latest sync of a virtual frame's first kind (t = 3 + up to 400)
+  localparam int VIRTUAL_SYNC_HI = (FRAME_SPACING / 2 < 400) ? int'(FRAME_SPACING / 2) : 400;
 
   // Ways a frame ends (what the stimulus does after its early pulses)
   typedef enum int {
-    END_SYNC_RANDOM,     // sync at a random t in FRAME_CYC .. P - 1
-    END_SYNC_AT_CYC,     // sync exactly at t = FRAME_CYC (latest frame start)
-    END_SYNC_IN_TAIL,    // sync at a random t in FRAME_CYC .. FRAME_BUSY - 1
+    END_SYNC_RANDOM,     // sync at a random t in FRAME_SPACING .. P - 1
+    END_SYNC_EARLIEST,   // sync exactly at t = FRAME_SPACING (earliest frame start)
+    END_SYNC_IN_TAIL,    // sync at a random t in FRAME_SPACING .. FRAME_BUSY - 1
     END_SYNC_AT_BUSY,    // sync exactly at t = FRAME_BUSY
     END_SYNC_AT_P,       // sync exactly at the deadline edge t = P
     END_MISSING,         // no sync: free-running frame at t = P
+    END_MISSING_CLAMP,   // FRAME_PERIOD < FRAME_SPACING, no sync: free run at FRAME_SPACING
     END_MISSING_LATE,    // no sync, then a sync at t = 1 of the free-running frame
-    END_STRADDLE,        // long pulse rising at t = FRAME_CYC - 1 (early), then none
+    END_STRADDLE,        // long pulse rising at t = FRAME_SPACING - 1 (early), then none
     END_STOP_IN_WAIT,    // ENABLE cleared after the busy window, set again later
     END_STOP_IN_BUSY,    // ENABLE cleared in the busy window; STOPPED at its end
     END_TOGGLE_IN_BUSY,  // ENABLE cleared and set again inside the busy window
@@ -113,6 +133,10 @@ module tb_frame_sched #(
   int unsigned                    count_clamped;
   int unsigned                    count_deferred;
   int unsigned                    count_tail_frames;
+  int unsigned                    count_early_last;  // syncs at t = FRAME_SPACING - 1, early
+  int unsigned                    count_sync_at_spacing;  // syncs accepted at t = FRAME_SPACING
+  int unsigned                    count_free_at_spacing;  // clamped free-run at t = FRAME_SPACING
+  longint                         slot0_connects;  // slot 0 connects at t = SYNC_OFS of their frame
 
   // Parameters of the unit, passed once the RTL units take them
 
@@ -147,7 +171,7 @@ module tb_frame_sched #(
   endtask
 
   function automatic longint clamped_period(input logic [PERIOD_W-1:0] period);
-    return (longint'(period) < FC) ? FC : longint'(period);
+    return (longint'(period) < FS) ? FS : longint'(period);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -268,12 +292,15 @@ module tb_frame_sched #(
     // A sync is decided at its t = 2; the sync at the deadline edge wins.
     if (accept_pending && ref_active && enable) begin
       if (ref_real && (edge_num - 2 - ref_start) == period_now) count_sync_at_p++;
+      if (ref_real && (edge_num - 2 - ref_start) == FS) count_sync_at_spacing++;
       ref_start      = edge_num - 2;
       ref_real       = 1'b1;
       ref_frame_free = 1'b0;
       new_frame      = 1'b1;
       count_sync_frames++;
     end else if (ref_active && enable && edge_num == ref_start + period_now + 2) begin
+      // The clamp: FRAME_PERIOD below FRAME_SPACING, deadline at t = FRAME_SPACING
+      if (ref_real && longint'(frame_period) < FS) count_free_at_spacing++;
       ref_start      = ref_start + period_now;
       ref_real       = 1'b1;
       ref_frame_free = 1'b1;
@@ -282,7 +309,7 @@ module tb_frame_sched #(
     end
     if (new_frame) begin
       ref_frames++;
-      if (longint'(frame_period) < FC) count_clamped++;
+      if (longint'(frame_period) < FS) count_clamped++;
       // Frame start at t = max(3, FRAME_BUSY - (SLOT_CYC - C_SLOT_DONE) - t_r),
       // t_r the reference edge in the previous frame's time (4.3)
       ref_fs_edge = ref_start + T_FRAME_START;
@@ -329,11 +356,12 @@ module tb_frame_sched #(
     exp_frame.stopped = ref_stopped;
     exp_frame.frame_num = ref_frame_num;
     // A sync sampled at the previous edge: early if that edge was at
-    // t < FRAME_CYC of the current frame.
-    sample_busy = ref_real && (edge_num - 1 - ref_start) < FC;
+    // t < FRAME_SPACING of the current frame.
+    sample_busy = ref_real && (edge_num - 1 - ref_start) < FS;
     exp_early = rise_prev && sample_busy;
     accept_pending = rise_prev && !sample_busy;
     if (exp_early) count_early++;
+    if (exp_early && (edge_num - 1 - ref_start) == FS - 1) count_early_last++;
     rise_prev = rise_now;
     exp_missing = ref_real && ref_frame_free && (edge_num + 1 == ref_start + T_FRAME_START);
     exp_tb = frame_timebase(edge_num + 1);
@@ -387,6 +415,7 @@ module tb_frame_sched #(
         else
           variation = (edge_num + 1 - ref_start) - longint'(SYNC_OFS + tb_out.slot_idx * SLOT_CYC);
         if (variation < 0) variation = -variation;
+        if (variation == 0 && tb_out.slot_idx == '0) slot0_connects++;
       end else begin
         variation = NO_VARIATION_REF;
       end
@@ -442,10 +471,10 @@ module tb_frame_sched #(
         9
     ))
       0: return '0;
-      1: return PERIOD_W'($urandom_range(FRAME_CYC - 1));
-      2: return PERIOD_W'(FRAME_CYC - 1);
-      3: return PERIOD_W'(FRAME_CYC + ($urandom_range(1) ? 0 : 1));
-      4: return PERIOD_W'(FRAME_CYC + $urandom_range(FRAME_BUSY - FRAME_CYC + 2));
+      1: return PERIOD_W'($urandom_range(FRAME_SPACING - 1));
+      2: return PERIOD_W'(FRAME_SPACING - 1);
+      3: return PERIOD_W'(FRAME_SPACING + ($urandom_range(1) ? 0 : 1));
+      4: return PERIOD_W'(FRAME_SPACING + $urandom_range(FRAME_BUSY - FRAME_SPACING + 2));
       5: return FRAME_PERIOD_RST;
       default: return PERIOD_W'(FRAME_BUSY + $urandom_range(60, 5000));
     endcase
@@ -475,9 +504,12 @@ module tb_frame_sched #(
     case ($urandom_range(
         3
     ))
-      0: pulse_at(start_edge + T_FRAME_START + $urandom_range(ENABLE_GUARD, 400), pulse_len());
+      0: begin
+        pulse_at(start_edge + T_FRAME_START + $urandom_range(ENABLE_GUARD, VIRTUAL_SYNC_HI),
+                 pulse_len());
+      end
       1: pulse_at(start_edge + period_now, pulse_len());
-      2: pulse_at(start_edge + $urandom_range(int'(FC), int'(period_now)), pulse_len());
+      2: pulse_at(start_edge + $urandom_range(int'(FS), int'(period_now)), pulse_len());
       default: ;
     endcase
     wait_frame_after(frames_before);
@@ -547,16 +579,21 @@ module tb_frame_sched #(
     // The active period changes at the frame-start edge, as the shadow bank does.
     if (($urandom_range(
             2
-        ) == 0 || end_kind == END_STOP_IN_WAIT) &&
+        ) == 0 || end_kind == END_STOP_IN_WAIT || end_kind == END_MISSING_CLAMP) &&
             edge_num + 1 <= start_edge + T_FRAME_START + 1) begin
       wait_for_edge(start_edge + T_FRAME_START + 1);
       frame_period = random_period();
       if (end_kind == END_STOP_IN_WAIT && clamped_period(frame_period) < FB + 100) begin
         frame_period = PERIOD_W'(FRAME_BUSY + $urandom_range(100, 3000));
       end
+      // Below FRAME_SPACING (0 .. FRAME_SPACING - 1): P clamps to FRAME_SPACING
+      if (end_kind == END_MISSING_CLAMP && longint'(frame_period) >= FS) begin
+        frame_period = $urandom_range(1) ? PERIOD_W'(FRAME_SPACING - 1) :
+            PERIOD_W'($urandom_range(FRAME_SPACING - 1));
+      end
     end
     period_now = clamped_period(frame_period);
-    busy_end   = FC - PULSE_SPACING;
+    busy_end   = FS - PULSE_SPACING;
     // Entered late (a long sync pulse): no room to set a period with a WAIT gap
     if (end_kind == END_STOP_IN_WAIT && period_now < FB + 100) end_kind = END_MISSING;
     // A deadline before FRAME_BUSY: the sync at FRAME_BUSY would come in the
@@ -564,32 +601,32 @@ module tb_frame_sched #(
     if (end_kind == END_SYNC_AT_BUSY && period_now < FB) end_kind = END_SYNC_IN_TAIL;
     case (end_kind)
       END_STOP_IN_BUSY, END_TOGGLE_IN_BUSY: begin
-        end_t = $urandom_range(300, int'(FB) - 3000);
+        end_t = $urandom_range(STOP_T_LO, STOP_T_HI);
         early_pulses(start_edge, 8, end_t - PULSE_SPACING, $urandom_range(2));
         wait_for_edge(start_edge + end_t);
         enable = 1'b0;
         tick();
         // Early syncs are flagged whether or not ENABLE is set.
-        early_pulses(start_edge, end_t + PULSE_SPACING, end_t + 1000, $urandom_range(1, 2));
+        early_pulses(start_edge, end_t + PULSE_SPACING, end_t + STOP_SPAN, $urandom_range(1, 2));
         if (end_kind == END_TOGGLE_IN_BUSY) begin
-          wait_for_edge(start_edge + end_t + 1000 + $urandom_range(ENABLE_GUARD, 1000));
+          wait_for_edge(start_edge + end_t + STOP_SPAN + $urandom_range(ENABLE_GUARD, STOP_SPAN));
           enable = 1'b1;
           tick();
-          pulse_at(start_edge + $urandom_range(int'(FC), int'(period_now)), pulse_len());
+          pulse_at(start_edge + $urandom_range(int'(FS), int'(period_now)), pulse_len());
         end else begin
-          // A sync at t >= FRAME_CYC with ENABLE = 0 is not accepted and not
-          // early; the deadline with ENABLE = 0 starts no frame.
+          // A sync at t >= FRAME_SPACING with ENABLE = 0 is not accepted and
+          // not early; the deadline with ENABLE = 0 starts no frame.
           if ($urandom_range(1))
-            pulse_at(start_edge + FC + $urandom_range(int'(FB - FC)), pulse_len());
+            pulse_at(start_edge + FS + $urandom_range(int'(FB - FS)), pulse_len());
           wait_for_edge(start_edge + FB + SYNC_LAT + ENABLE_GUARD);
           stay_stopped();
         end
       end
       END_RESET: begin
         end_t = $urandom_range(T_FRAME_START, int'(FB) + 100);
-        // Early pulses only (t < FRAME_CYC), before the reset
-        if (end_t > 8 + 2 * PULSE_SPACING && FC > 8 + 2 * PULSE_SPACING) begin
-          early_pulses(start_edge, 8, ((end_t < FC) ? end_t : FC) - PULSE_SPACING, $urandom_range(1
+        // Early pulses only (t < FRAME_SPACING), before the reset
+        if (end_t > 8 + 2 * PULSE_SPACING && FS > 8 + 2 * PULSE_SPACING) begin
+          early_pulses(start_edge, 8, ((end_t < FS) ? end_t : FS) - PULSE_SPACING, $urandom_range(1
                        ));
         end
         wait_for_edge(start_edge + end_t);
@@ -599,22 +636,22 @@ module tb_frame_sched #(
         early_pulses(start_edge, 8, busy_end - MAX_PULSE_LEN, $urandom_range(3));
         case (end_kind)
           END_SYNC_RANDOM: begin
-            pulse_at(start_edge + FC + $urandom_range(int'(period_now - FC)), pulse_len());
+            pulse_at(start_edge + FS + $urandom_range(int'(period_now - FS)), pulse_len());
           end
-          END_SYNC_AT_CYC: pulse_at(start_edge + FC, pulse_len());
+          END_SYNC_EARLIEST: pulse_at(start_edge + FS, pulse_len());
           END_SYNC_IN_TAIL: begin
-            pulse_at(start_edge + FC + $urandom_range(
-                     int'(((period_now < FB) ? period_now : FB) - FC)), pulse_len());
+            pulse_at(start_edge + FS + $urandom_range(
+                     int'(((period_now < FB) ? period_now : FB) - FS)), pulse_len());
           end
           END_SYNC_AT_BUSY: pulse_at(start_edge + FB, pulse_len());
           END_SYNC_AT_P: pulse_at(start_edge + period_now, pulse_len());
-          END_MISSING: ;
+          END_MISSING, END_MISSING_CLAMP: ;
           END_MISSING_LATE: pulse_at(start_edge + period_now + 1, 2);
           // The pulse ends before the next frame's t = 3.
           END_STRADDLE:
           pulse_at(
-              start_edge + FC - 1, $urandom_range(
-              2, (period_now - FC + 3 < MAX_PULSE_LEN) ? int'(period_now - FC + 3) : MAX_PULSE_LEN
+              start_edge + FS - 1, $urandom_range(
+              2, (period_now - FS + 3 < MAX_PULSE_LEN) ? int'(period_now - FS + 3) : MAX_PULSE_LEN
               ));
           END_STOP_IN_WAIT: begin
             wait_for_edge(start_edge + FB + SYNC_LAT + ENABLE_GUARD + $urandom_range(
@@ -675,9 +712,14 @@ module tb_frame_sched #(
     end
     $display("frames started in the previous frame's busy window %0d, frame starts deferred %0d",
              count_tail_frames, count_deferred);
+    $display(
+        "FRAME_SPACING %0d (FRAME_CYC %0d, SYNC_OFS %0d): syncs at t = FRAME_SPACING - 1 early %0d, at t = FRAME_SPACING accepted %0d, free-running frames clamped to t = FRAME_SPACING %0d; slot 0 connects at t = SYNC_OFS %0d",
+        FRAME_SPACING, FRAME_CYC, SYNC_OFS, count_early_last, count_sync_at_spacing,
+        count_free_at_spacing, slot0_connects);
     if (count_sync_frames == 0 || count_free_frames == 0 || count_early == 0 ||
         count_sync_at_p == 0 || count_stops == 0 || count_resets == 0 || count_tail_frames == 0 ||
-        count_deferred == 0) begin
+        count_deferred == 0 || count_early_last == 0 || count_sync_at_spacing == 0 ||
+        count_free_at_spacing == 0 || slot0_connects == 0) begin
       report_error("stimulus missed a scenario");
     end
     if (errors == 0) begin
