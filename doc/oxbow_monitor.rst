@@ -114,8 +114,8 @@ CONNECT_CYC      fixed                                         32               
 REPORT_CYC       fixed                                         32                 32
 SLOT_CYC         CONNECT_CYC + STEPS x STEP_CYC + REPORT_CYC   1,344              6,208
 FRAME_CYC        NUM_CH x SLOT_CYC                             21,504 (430.08 µs) 99,328
-FRAME_SPACING    max(FRAME_CYC, SYNC_OFS - T_FRAME_START),     21,504             99,328
-                 the shortest frame spacing
+FRAME_SPACING    max(FRAME_CYC, SYNC_OFS + 1), the shortest    21,504             99,328
+                 frame spacing
 FRAME_BUSY       SYNC_OFS + FRAME_CYC, a frame's slots end     21,760             103,423
 C_DISCONNECT     CONNECT_CYC + STEPS x STEP_CYC                1,312              6,176
 C_PUSH_OFS       C_DISCONNECT + 4 (offset record, trim)        1,316              6,180
@@ -319,8 +319,8 @@ t = SYNC_OFS, so a new frame whose reference edge is at t >= FRAME_CYC of the
 current frame connects at or after the current frame's t = FRAME_BUSY, the
 edge after its last slot. The two frames overlap only in the current frame's
 tail, where the new one has no slot yet. FRAME_SPACING exceeds FRAME_CYC only
-where SYNC_OFS > FRAME_CYC + 3 (one short slot, a long sync offset): a new
-reference then waits until the current frame's slot 0 is under way, since
+where SYNC_OFS >= FRAME_CYC (short slots, a long sync offset): a new
+reference then waits until the current frame's slot 0 has connected, since
 the engine times one frame reference at a time.
 
 * A sync (rising edge of the synchronized ``sync_i``) sampled at frame time

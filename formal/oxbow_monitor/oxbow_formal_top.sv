@@ -32,8 +32,7 @@ module oxbow_formal_top
   localparam int unsigned SPEC_SYNC_LAT = 2;
   localparam int unsigned SPEC_T_FRAME_START = SPEC_SYNC_LAT + 1;
   localparam int unsigned SPEC_FRAME_SPACING =
-      (SYNC_OFS > SPEC_FRAME_CYC + SPEC_T_FRAME_START) ? SYNC_OFS - SPEC_T_FRAME_START
-                                                       : SPEC_FRAME_CYC;
+      (SYNC_OFS >= SPEC_FRAME_CYC) ? SYNC_OFS + 1 : SPEC_FRAME_CYC;
   localparam int unsigned SPEC_C_SLOT_DONE = SPEC_DISCONNECT + 6;
   // Frame time of the last slot's C_SLOT_DONE edge: the latest frame start
   // of the frame after (section 4.3)

@@ -398,7 +398,8 @@ module oxbow_frame_sched
   `OXB_ASSERT_IMPL(a_commit_not_pending, start_frame, !start_pend_q, clk_i, rst_ni)
   // The previous frame's slot 0 is loaded from the lagged time, so it must be
   // loaded by the time a new frame restarts that time: a frame referenced at
-  // t >= SYNC_OFS - T_FRAME_START, which FRAME_SPACING guarantees
+  // t >= SYNC_OFS - T_FRAME_START, which FRAME_SPACING (>= SYNC_OFS + 1 where
+  // the offset is as long as the slots) guarantees
   `OXB_ASSERT_IMPL(a_commit_after_slot0, start_frame && real_frame_q, sample_t_q >= SAMPLE_T_SLOT0,
                    clk_i, rst_ni)
   `OXB_ASSERT_ONEHOT0(a_state_exclusive, {frame_o.busy, frame_o.stopped}, clk_i, rst_ni)

@@ -81,14 +81,14 @@ package oxbow_monitor_pkg;
   endfunction
 
   // Shortest frame spacing: the slots' length, or, where the sync offset is
-  // longer than the slots, the lagged frame time of the current frame's slot
-  // 0 load, since one frame reference is timed at a time
+  // as long as the slots, one edge past the current frame's slot 0 connect,
+  // since one frame reference is timed at a time
   function automatic int unsigned frame_spacing(int unsigned num_ch, int unsigned dac_bits,
                                                 int unsigned settle_cyc, int unsigned sm_settings,
                                                 int unsigned sync_ofs);
     int unsigned slots;
     slots = frame_cyc(num_ch, dac_bits, settle_cyc, sm_settings);
-    return (sync_ofs > slots + T_FRAME_START) ? sync_ofs - T_FRAME_START : slots;
+    return (sync_ofs >= slots) ? sync_ofs + 1 : slots;
   endfunction
 
   function automatic int unsigned frame_busy(int unsigned num_ch, int unsigned dac_bits,

@@ -64,10 +64,9 @@ module oxbow_frame_ref_chk
   localparam int unsigned SYNC_LAT_SPEC = 2;
   localparam int unsigned T_FRAME_START_SPEC = SYNC_LAT_SPEC + 1;
   // Shortest frame spacing: the slots' length, longer only where the sync
-  // offset exceeds the slots by more than T_FRAME_START
+  // offset is as long as the slots (one edge past slot 0's connect)
   localparam int unsigned FRAME_SPACING_SPEC =
-      (SYNC_OFS > FRAME_CYC_SPEC + T_FRAME_START_SPEC) ? SYNC_OFS - T_FRAME_START_SPEC
-                                                       : FRAME_CYC_SPEC;
+      (SYNC_OFS >= FRAME_CYC_SPEC) ? SYNC_OFS + 1 : FRAME_CYC_SPEC;
 
   localparam logic [T_W-1:0] T_MAX = '1;
   localparam logic [T_W-1:0] T_ONE = T_W'(1);

@@ -37,9 +37,9 @@ int oxm_model_configure(int num_ch, int dac_bits, int settle_cyc, int sm_setting
   cfg->slot_cyc = cfg->c_disconnect + OXM_REPORT_CYC;
   cfg->frame_cyc = num_ch * cfg->slot_cyc;
   /* The shortest frame spacing: the slots' length, longer only where the
-   * sync offset exceeds them by more than T_FRAME_START. */
+   * sync offset is as long as they are (one edge past slot 0's connect). */
   cfg->frame_spacing = cfg->frame_cyc;
-  if (sync_ofs - OXM_T_FRAME_START > cfg->frame_spacing) cfg->frame_spacing = sync_ofs - OXM_T_FRAME_START;
+  if (sync_ofs + 1 > cfg->frame_spacing) cfg->frame_spacing = sync_ofs + 1;
   cfg->frame_busy = sync_ofs + cfg->frame_cyc;
   cfg->c_push_ofs = cfg->c_disconnect + 4;
   cfg->c_push_dly = cfg->c_disconnect + 5;

@@ -28,7 +28,7 @@ typedef struct {
   int steps;
   int slot_cyc;
   int frame_cyc;
-  int frame_spacing; /* max(FRAME_CYC, SYNC_OFS - T_FRAME_START): shortest frame spacing (4.3) */
+  int frame_spacing; /* max(FRAME_CYC, SYNC_OFS + 1): shortest frame spacing (4.3) */
   int frame_busy;
   int c_disconnect;
   int c_push_ofs;

@@ -79,9 +79,8 @@ package oxbow_tb_pkg;
     cfg.slot_cyc = cfg.c_disconnect + REPORT_CYC;
     cfg.frame_cyc = num_ch * cfg.slot_cyc;
     // Shortest frame spacing (4.3): the slots' length, longer only where the
-    // sync offset exceeds them by more than T_FRAME_START
-    cfg.frame_spacing = (sync_ofs > cfg.frame_cyc + T_FRAME_START) ? sync_ofs - T_FRAME_START :
-        cfg.frame_cyc;
+    // sync offset is as long as they are (one edge past slot 0's connect)
+    cfg.frame_spacing = (sync_ofs >= cfg.frame_cyc) ? sync_ofs + 1 : cfg.frame_cyc;
     cfg.frame_busy = sync_ofs + cfg.frame_cyc;
     cfg.c_push_ofs = cfg.c_disconnect + 4;
     cfg.c_push_dly = cfg.c_disconnect + 5;

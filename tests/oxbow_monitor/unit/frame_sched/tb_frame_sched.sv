@@ -5,8 +5,8 @@
 // Frames are spaced by FRAME_SPACING or more (4.3): a sync at t >=
 // FRAME_SPACING starts a frame inside the current one's tail, whose frame
 // start waits for the last slot's records (c = C_SLOT_DONE). Where SYNC_OFS
-// exceeds FRAME_CYC + 3, FRAME_SPACING = SYNC_OFS - 3 and the current frame's
-// slots can all lie after the next frame's reference edge.
+// >= FRAME_CYC, FRAME_SPACING = SYNC_OFS + 1: the next frame's reference edge
+// comes after the current frame's slot 0 connect, its later slots after it.
 
 module tb_frame_sched #(
     parameter int unsigned NUM_CH = 16,
@@ -31,10 +31,9 @@ module tb_frame_sched #(
   );
   localparam int unsigned FRAME_CYC = spec_frame_cyc(NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS);
   localparam int unsigned T_FRAME_START = SPEC_T_FRAME_START;
-  // FRAME_SPACING = max(FRAME_CYC, SYNC_OFS - T_FRAME_START), the shortest
+  // FRAME_SPACING = max(FRAME_CYC, SYNC_OFS + 1), the shortest
   // frame spacing (section 2)
-  localparam int unsigned FRAME_SPACING = (SYNC_OFS > FRAME_CYC + T_FRAME_START) ?
-      SYNC_OFS - T_FRAME_START : FRAME_CYC;
+  localparam int unsigned FRAME_SPACING = (SYNC_OFS >= FRAME_CYC) ? SYNC_OFS + 1 : FRAME_CYC;
   // C_SLOT_DONE = C_PUSH_DLY + 1 = C_DISCONNECT + 6: a slot's records are pushed
   localparam int unsigned C_SLOT_DONE = spec_c_disconnect(DAC_BITS, SETTLE_CYC, SM_SETTINGS) + 6;
   localparam int unsigned SYNC_LAT = SPEC_SYNC_LAT;
