@@ -329,7 +329,8 @@ the engine times one frame reference at a time.
 * A sync sampled at ``t < FRAME_SPACING`` of the current frame is ignored and
   sets the sticky status SYNC_EARLY; timing is untouched. This holds whether
   or not ENABLE is set.
-* A sync while STOPPED is ignored and flags nothing.
+* A sync while STOPPED is ignored and flags nothing, and so is one sampled
+  at ``t >= FRAME_SPACING`` with ENABLE = 0 while a frame is still busy.
 * Let ``P = max(FRAME_PERIOD, FRAME_SPACING)`` (the clamp), with FRAME_PERIOD
   from the active bank, which changes only at frame-start edges and while
   STOPPED, so P is constant while a frame waits. If no sync is sampled
@@ -353,8 +354,9 @@ t = t_r of the previous frame, the frame-start edge is
 
     ``t = max(T_FRAME_START, FRAME_BUSY - (SLOT_CYC - C_SLOT_DONE) - t_r)``
 
-of the new frame, at most ``SYNC_OFS - 26`` (t_r = FRAME_CYC) and always
-before its slot 0 connect (with t_r >= FRAME_SPACING). So the previous frame's last slot keeps its own
+of the new frame, at most ``FRAME_BUSY - 26 - FRAME_SPACING`` (t_r =
+FRAME_SPACING; ``SYNC_OFS - 26`` where FRAME_SPACING = FRAME_CYC) and always
+before its slot 0 connect. So the previous frame's last slot keeps its own
 active bank, and its records their frame's number and free-running flag;
 the new frame's slots run on the bank copied at its own frame start. For
 t_r >= FRAME_BUSY - 29 (every frame spaced by FRAME_BUSY or more) the frame
