@@ -65,6 +65,16 @@ module oxa_tb_predictor
   // ---------------------------------------------------------------------------
   wire any_rst_n = trst_ni && rst_ni && por_ni;
   int tck_rel = 0, clk_rel = 0, por_rel = 0;
+  // xrst_clk_n (section 4): por_ni asserts it at once; a fall of trst_ni AND
+  // rst_ni sets a pending flag at once (j_pend), held until the clk_i end is
+  // in reset; the first clk_i edge that samples the flag captures it (j_cap
+  // low), the clk_i end clears at the second (j_run low); the flag falls at
+  // the first edge with the end in reset and trst_ni AND rst_ni high, and the
+  // end releases two edges after that. Until the clear the clk_i side runs on.
+  wire j_pulse_n = trst_ni && rst_ni;
+  bit j_pend = 1'b1, j_cap = 1'b0, j_run = 1'b0;
+  int n_join_clears = 0;
+  always @(negedge j_pulse_n) j_pend = 1'b1;
 
   // ---------------------------------------------------------------------------
   // tck_i side state
@@ -234,7 +244,13 @@ module oxa_tb_predictor
     if (trace)
       $display("%0t model: reset trst %b rst %b por %b", $realtime, trst_ni, rst_ni, por_ni);
     reset_tck_side();
-    reset_clk_side();
+    // por_ni clears the clk_i end at once; trst_ni or rst_ni at the join's
+    // clear edge (clk_edge)
+    if (!por_ni) begin
+      reset_clk_side();
+      j_cap = 1'b0;
+      j_run = 1'b0;
+    end
     tck_rel = 0;
     clk_rel = 0;
     hist_push(RESET_SNAP);
@@ -251,7 +267,9 @@ module oxa_tb_predictor
   // clk_i edge
   // ---------------------------------------------------------------------------
   function automatic void complete(bit refused, bit match, bit chal, bit [63:0] word);
-    rsp_pend = 1;
+    // a completion between a reset pulse and the clk_i end's clear belongs
+    // to a command from before the reset: no response reaches tck_i
+    rsp_pend = !j_pend;
     ack_seen = 0;
     rsp_refused = refused;
     rsp_match = match;
@@ -266,13 +284,22 @@ module oxa_tb_predictor
   always @(posedge clk_i) clk_edge();
 
   task automatic clk_edge();
-    bit proto_active, guard_active;
+    bit proto_active, guard_active, j_clear;
     bit v_match, v_fail;
+    bit pend_n, cap_n, run_n;
     // the guard's registers as the protocol samples them at this edge
     bit lockout_pre = lockout;
     bit backoff_pre = backoff_rem > 0;
     clk_cnt++;
-    proto_active = any_rst_n && clk_rel >= 2;
+    // the join, with the values before the edge
+    pend_n = j_pend && !(j_pulse_n && !j_run);
+    cap_n = por_ni && !j_pend;
+    run_n = por_ni && j_cap;
+    j_clear = j_run && !run_n;
+    proto_active = j_run;
+    j_pend = pend_n;
+    j_cap = cap_n;
+    j_run = run_n;
     guard_active = por_ni && por_rel >= 2;
     if (any_rst_n && clk_rel < 2) clk_rel++;
     if (por_ni && por_rel < 2) por_rel++;
@@ -299,7 +326,14 @@ module oxa_tb_predictor
     end
     verdict_pend_match = 0;
     verdict_pend_fail  = 0;
-    if (proto_active) begin
+    if (j_clear) begin
+      // the clear lands at this edge: the guard above has sampled the
+      // verdict pulses before it
+      n_join_clears++;
+      reset_clk_side();
+      rsp_pend = 0;
+      ack_seen = 0;
+    end else if (proto_active) begin
       // the crossing acknowledges at D+1
       if (rsp_pend && !ack_seen && clk_cnt == done_edge + 1) begin
         ack_seen  = 1;

@@ -774,6 +774,143 @@ task automatic t_tlr_relock();
            closed, RELOCK_ON_TLR);
 endtask
 
+// Resets of 0.2 to 45 ns (section 4: a pulse of any width reaches the clk_i
+// end): trst_ni or rst_ni low at phases swept over the clk_i period (never
+// in an edge's time step: edges of both clocks are at whole ns, the pulses
+// start and end at fractions), into each computation and while idle; every
+// captured bit is checked by the predictor, and the full unlock works after
+// every pulse. Then the directed check of sections 8 and 12: a wrong
+// RESPONSE's verdict is counted by the guard exactly when the clear lands at
+// or after the verdict edge V (the second clk_i edge after the fall, at
+// which the guard samples before the clear), and never twice.
+task automatic short_pulse(string which, real hold_ns);
+  case (which)
+    "trst":  trst_n = 1'b0;
+    default: rst_n = 1'b0;
+  endcase
+  #(hold_ns);
+  trst_n = 1'b1;
+  rst_n  = 1'b1;
+endtask
+
+// Time of clk_i rising edge k (edges at 10 + 20(k-1) ns, k from 1)
+function automatic realtime clk_edge_time(longint k);
+  return 10.0 + 20.0 * (k - 1);
+endfunction
+
+task automatic t_short_reset_pulse();
+  real widths[13] = '{0.2, 0.5, 1.0, 3.0, 7.0, 9.9, 10.1, 15.0, 19.9, 20.1, 25.0, 35.0, 45.0};
+  string kinds[2] = '{"trst", "rst"};
+  bit [3:0] codes[4] = '{C_LOAD, C_GETC, C_RESP, C_NOP};
+  int n_pulses = 0, n_counted = 0, n_not = 0;
+  credential_t cred = provider.issue(random_config());
+  auth_user user = new(cred);
+  bit opened;
+  // (1) pulses at swept phases, in each computation and while idle
+  foreach (widths[w]) begin
+    foreach (kinds[k]) begin
+      bit [3:0] code = codes[(w+k)%4];
+      bit [63:0] chal, pay;
+      bit  ok;
+      real phase;
+      if (u_pred.fail_cnt + 1 >= MAX_FAIL || u_pred.lockout) begin
+        pulse_reset("por");
+        settle();
+      end
+      wait_backoff();
+      pay = cred.config_vec;
+      if (code == C_RESP) begin
+        load_config(cred.config_vec);
+        get_challenge(chal, ok);
+        pay = user.respond(chal);
+      end
+      if (code != C_NOP) cmd(code, pay);
+      repeat ($urandom_range(30, 0)) @(posedge clk);
+      // the phase after an edge: 0.1 to 19.9 ns, off whole ns
+      phase = 0.137 + (((w * 2 + k) * 7) % 20) + ((w % 2) ? 0.5 : 0.0);
+      if (phase > 19.9) phase = 19.6;
+      #(phase);
+      short_pulse(kinds[k], widths[w]);
+      n_pulses++;
+      check(unlock == '0, $sformatf("%s pulse of %0.1f ns left segments open", kinds[k], widths[w]
+            ));
+      settle();
+      wait_quiet(ENTROPY_TIMEOUT * 8 + 10_000);
+      wait_backoff();
+      if (u_pred.fail_cnt + 1 >= MAX_FAIL || u_pred.lockout) begin
+        pulse_reset("por");
+        settle();
+      end
+      full_unlock(cred, opened);
+      check(opened, $sformatf(
+            "no unlock after a %s pulse of %0.1f ns in command %0d", kinds[k], widths[w], code));
+      cmd(C_LOCK);
+      wait_quiet();
+    end
+  end
+  // (2) a wrong RESPONSE with the pulse's first edge at V + d
+  for (int d = -4; d <= 3; d++) begin
+    foreach (kinds[k]) begin
+      bit [63:0] chal, st0, st;
+      bit ok;
+      longint v_edge;
+      realtime t_fall;
+      real wd;
+      int f0;
+      bit counted;
+      if (u_pred.fail_cnt + 1 >= MAX_FAIL || u_pred.lockout) begin
+        pulse_reset("por");
+        settle();
+      end
+      wait_backoff();
+      load_config(cred.config_vec);
+      get_challenge(chal, ok);
+      status(st0);
+      f0 = st0[19:16];
+      cmd(C_RESP, user.respond(chal) ^ 64'h1);
+      while (!(u_pred.last_accept_cmd == C_RESP && u_pred.last_accept_edge > u_pred.clk_cnt - 30))
+      @(posedge clk);
+      // RESPONSE accepted at edge R; verify completes at R + 33, V = R + 34
+      v_edge = u_pred.last_accept_edge + 34;
+      wd = widths[$urandom_range(12, 0)];
+      t_fall = clk_edge_time(v_edge + d - 1) + 0.137 + $urandom_range(19, 0);
+      if (t_fall <= $realtime) begin
+        check(0, "verdict check: the fall time already past");
+        continue;
+      end
+      #(t_fall - $realtime);
+      short_pulse(kinds[k], wd);
+      settle();
+      wait_quiet(ENTROPY_TIMEOUT * 8 + 10_000);
+      status(st);
+      // the clear at the second edge after the fall, V + d + 1: counted iff
+      // that is not before V
+      counted = (d + 1 >= 0);
+      check(st[19:16] == f0 + (counted ? 1 : 0), $sformatf(
+            "%s pulse of %0.1f ns, first edge after it at V%s%0d: fail count %0d -> %0d, expected +%0d",
+            kinds[k],
+            wd,
+            d < 0 ? "-" : "+",
+            d < 0 ? -d : d,
+            f0,
+            st[19:16],
+            counted
+            ));
+      if (st[19:16] == f0 + 1) n_counted++;
+      else n_not++;
+      check(unlock == '0, "a wrong response opened");
+      $display("short_reset_pulse: %s %0.1f ns, first edge after the fall V%s%0d: verdict %s",
+               kinds[k], wd, d < 0 ? "-" : "+", d < 0 ? -d : d,
+               (st[19:16] == f0 + 1) ? "counted once" : "not counted");
+      wait_backoff();
+    end
+  end
+  check(n_counted > 0 && n_not > 0, "the verdict sweep did not reach both sides of the clear");
+  $display(
+      "short_reset_pulse: %0d pulses of 0.2 to 45 ns; wrong responses: %0d counted once, %0d not counted (clear before V); %0d clears of the clk_i end",
+      n_pulses, n_counted, n_not, u_pred.n_join_clears);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "flow_open": t_flow_open();
@@ -795,6 +932,7 @@ task automatic run_test(string name);
     "verdict_time": t_verdict_time();
     "unlock_figure": t_unlock_figure();
     "random_ops": t_random_ops();
+    "short_reset_pulse": t_short_reset_pulse();
     default: begin
       errors++;
       $display("unknown test %s", name);
