@@ -150,10 +150,20 @@ package oxbow_ijtag_tb_pkg;
     bit x_rst;
     int x_rel;
     bit rst_pin;
-    // trst_ni reaches the clk_i ends through a two-flop synchronizer (section
-    // 4): the first clk_i edge that samples it low captures it and the clk_i
-    // drive words go to 0 at the second; clk_i edges still to come, 0: none due
-    int x_clr_edges;
+    // xrst_clk_n, the clk_i ends' reset (section 4): a trst_ni fall sets a
+    // pending flag at once (x_pend), held until the clk_i ends are in reset;
+    // the first clk_i edge that samples the flag captures it (x_cap low) and
+    // the ends clear at the second (x_clk_run low); the flag falls at the
+    // first edge with the ends in reset and trst_ni high, and the ends
+    // release two edges after that, with rst_ni high. So a pulse of any
+    // width, or one while clk_i is stopped, clears the ends once.
+    bit x_pend;
+    bit x_cap;  // 0: the flag captured (first of the two edges)
+    bit x_clk_run;  // xrst_clk_n as predicted: 1 = the clk_i ends run
+    // an X1/X3/X5 send while the clk_i ends were pending or in reset: its
+    // word loads after the release, so its window restarts there
+    bit x_sent_in_rst;
+    int x_clears;  // clears of the clk_i ends by trst_ni (statistics)
 
     // Data-register path of the current scan: index 0 nearest TDO
     bit pv[$];
@@ -291,14 +301,19 @@ package oxbow_ijtag_tb_pkg;
 
     // Everything as at power-on (both resets asserted)
     function void power_on();
-      tck_n   = 0;
-      clk_n   = 0;
-      state   = ST_TLR;
-      ir_upd  = 8'(idcode_code());
+      tck_n = 0;
+      clk_n = 0;
+      state = ST_TLR;
+      ir_upd = 8'(idcode_code());
       tap_rst = 1;
       tap_rel = 0;
-      x_rst   = 1;
-      x_rel   = 0;
+      x_rst = 1;
+      x_rel = 0;
+      x_pend = 1;
+      x_cap = 0;
+      x_clk_run = 0;
+      x_sent_in_rst = 0;
+      x_clears = 0;
       trst_reset();
       rst_reset();
       br_master_count = 0;
@@ -329,7 +344,7 @@ package oxbow_ijtag_tb_pkg;
       el_len.delete();
       ir_q.delete();
       tdr_reset();
-      // the clk_i drive words go to 0 at the second clk_i edge (clk_tick)
+      // the clk_i drive words go to 0 when the clk_i ends clear (clk_tick)
     endfunction
 
     // The clk_i ends' clear by trst_ni: the drive words to 0, the arbiter
@@ -367,15 +382,17 @@ package oxbow_ijtag_tb_pkg;
       arb_conflict = 0;
       arb_conflict_known = 1;
       arb_words(0, 0);
-      // rst_ni asserts the clk_i ends at once: a trst clear still due is moot
-      x_clr_edges = 0;
+      // rst_ni asserts the clk_i ends at once (the pending flag is trst_ni's
+      // and stays as it is)
+      x_cap = 0;
+      x_clk_run = 0;
     endfunction
 
     function void set_trst(bit value);
       if (!value) begin
         trst_reset();
-        // with rst_ni low the clk_i ends are in reset already
-        if (trst_pin && rst_pin) x_clr_edges = 2;
+        // the pending flag is set at once, whatever clk_i and rst_ni do
+        x_pend  = 1;
         tap_rst = 1;
         tap_rel = 0;
         x_rst   = 1;
@@ -409,20 +426,48 @@ package oxbow_ijtag_tb_pkg;
     // --------------------------------------------------------- clk_i side ----
     function void clk_tick(bit [15:0][12:0] trim, bit [15:0] spare);
       clk_n++;
-      if (x_clr_edges > 0) begin
-        // a pulse that no clk_i edge samples low is not predicted here: the
-        // bench's trst pulses span clk_i edges
-        if (x_clr_edges == 2 && trst_pin)
-          bench_error("trst_ni pulse over before a clk_i edge sampled it");
-        x_clr_edges--;
-        if (x_clr_edges == 0) trst_clk_clear();
-      end
+      x_clk_edge();
       if (trim != mon_trim || spare != mon_spare) begin
         mon_trim = trim;
         mon_spare = spare;
         mon_t = tck_n;
         mon_c = clk_n;
       end
+    endfunction
+
+    // One clk_i edge of xrst_clk_n (section 4), with the values before it
+    function void x_clk_edge();
+      bit pend_n, cap_n, run_n;
+      pend_n = x_pend && !(trst_pin && !x_clk_run);
+      cap_n  = rst_pin && !x_pend;
+      run_n  = rst_pin && x_cap;
+      if (x_clk_run && !run_n) begin
+        // the clk_i ends clear at this edge (with rst_ni high: a trst)
+        x_clears++;
+        trst_clk_clear();
+      end
+      if (!x_clk_run && run_n && x_sent_in_rst) begin
+        // what was sent while the ends were held loads after the release:
+        // the last words sent, their settle windows from here
+        x_sent_in_rst = 0;
+        ofs_send_t = tck_n;
+        ofs_send_c = clk_n;
+        dly_send_t = tck_n;
+        dly_send_c = clk_n;
+        if (br_inflight) begin
+          br_acc_t = tck_n;
+          br_acc_c = clk_n;
+        end
+        arb_words(ofs_upd, dly_en);
+      end
+      x_pend = pend_n;
+      x_cap = cap_n;
+      x_clk_run = run_n;
+    endfunction
+
+    // The clk_i ends cannot take a word now (pending flag or reset)
+    function bit x_clk_held();
+      return x_pend || !x_clk_run;
     endfunction
 
     function bit settled(longint t, longint c, int need_t, int need_c);
@@ -1065,6 +1110,7 @@ package oxbow_ijtag_tb_pkg;
         dly_send_c = clk_n;
       end
       if (ofs_in || dly_in) arb_words(ofs_in ? new_ofs : clk_ofs, dly_in ? new_den : clk_dly_en);
+      if ((ofs_in || dly_in || br_inflight) && x_clk_held()) x_sent_in_rst = 1;
     endfunction
 
     function void scan_reset();
@@ -1079,6 +1125,7 @@ package oxbow_ijtag_tb_pkg;
       dly_send_t = tck_n;
       dly_send_c = clk_n;
       if (clk_ofs != 0 || clk_dly_en != 0) arb_words(0, 0);
+      if (x_clk_held()) x_sent_in_rst = 1;
     endfunction
 
     // ----------------------------------------------------------- TCK edge ----

@@ -43,9 +43,39 @@ Written from `doc/oxbow_ijtag.rst` (and, for the monitor tests,
   from 40 ns before to 39.5 ns after the edge E at which the command loads
   in clk_i (every 100 ps of the last nanosecond before E+1): every bus
   transfer is compared with the commands sent, CH_EN read back must hold the
-  whole new word or the old one; each fall's outcome is printed. The
-  network model clears the clk_i drive words at the second clk_i edge after
-  a trst_ni fall (`x_clr_edges`).
+  whole new word or the old one; each fall's outcome is printed.
+- The network model follows the clk_i ends' reset of section 4 for a pulse
+  of any width and with clk_i stopped (`x_pend`, `x_cap`, `x_clk_run`,
+  `x_clk_edge`): the fall sets the pending flag at once, the first clk_i
+  edge that samples it captures it and the drive words clear at the second;
+  the flag falls at the first edge with the ends in reset and trst_ni high,
+  and the ends release two edges after that. A word sent (X1, X3, X5) while
+  the ends are pending or in reset loads after the release: its settle
+  window restarts there.
+- `top/tests_trst_short.svh`, test `trst_short_pulse` (sections 4, 9, 10.4,
+  12): xrst_clk_n of both networks is compared with the model after every
+  clk_i edge and must not change between edges. (a) Network owning channel
+  5, TCK stopped in Shift-DR: trst_ni pulses of 0.2 to 45 ns at phases over
+  the clk_i period: the drive words clear at the second edge after the fall,
+  the macros open and ownership released one edge later, no other channel
+  closed; the same with clk_i stopped through one or four pulses (the clear
+  at the second edge after the restart); back-to-back pairs with the second
+  fall 0.5 to 90 ns after the first. (b) A bridge WRITE or READ of CH_EN
+  with a pulse from a clk_i period before its load edge to after its
+  response: every bus transfer is compared with the commands sent, a WRITE
+  twice on the bus is a replay, an unsent transfer is torn or spurious;
+  right after the pulse the bridge TDR reads pending, done and every
+  response field 0; the next response's count is the bus's transfers since
+  rst_ni. Also with clk_i stopped (the write in flight or completed), with
+  TCK at 3 x clk_i (a completed write, the pulse just after an edge, TCK
+  running at once, so the tck_i end is out of reset before the clk_i end
+  clears), and in KEY mode a write sent while the clk_i ends are still
+  pending (clk_i stopped), which must reach the bus exactly once.
+- `unit/rst_join`: `oxbow_rst_join` against the rule of section 4 (a model
+  that replays every input change at the next edge), with pulses of 0.1 ns
+  to three periods at random phases, back to back, with clk_i stopped and
+  with rst_ni; `+same_step` adds trst_ni changes in an edge's own time step
+  (both process orders), where the model allows either outcome.
 - `unit/tap`, `unit/xfer`: unit benches of the TAP and of the toggle crossing
   (`rtl/common/oxbow_xfer.sv`).
 - Lock mode AUTH (configuration `auth`, `cfg=auth` lines of `top.list`): the
