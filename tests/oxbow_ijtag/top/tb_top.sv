@@ -779,6 +779,7 @@ module tb_top #(
   `include "tests_mon.svh"
   `include "tests_auth.svh"
   `include "tests_trst.svh"
+  `include "tests_trst_short.svh"
 
   initial begin
     #(1ps);
@@ -839,6 +840,8 @@ module tb_top #(
       "mon_pause": t_mon_pause();
       "auth_unlock": t_auth_unlock();
       "trst_clk_phase": t_trst_clk_phase();
+      "trst_short_pulse": t_trst_short_pulse();
+      "trst_tck_first": t_trst_tck_first();
       default: err({"unknown test ", test_name});
     endcase
     drv.n_err += u_avs.errors + u_avs2.errors + m.model_errors;
