@@ -273,9 +273,9 @@ reset         clock   source                   resets
 trst_n        tck_i   trst_ni                  TAP (own synchronizer in
                                                ``oxbow_ijtag``), every SIB,
                                                key_lock
-xrst_tck_n    tck_i   trst_ni AND rst_ni       every TDR (shift and update
-                                               stages), mon shadow, tck_i end
-                                               of every crossing, comp and
+xrst_tck_n    tck_i   trst_ni AND rst_ni,      every TDR (shift and update
+                      held while a trst is     stages), mon shadow, tck_i end
+                      pending in clk_i         of every crossing, comp and
                                                finish synchronizers
 xrst_clk_n    clk_i   rst_ni; a trst_ni pulse  clk_i end of every crossing
                       taken, then two flops    (network drive words, bridge
@@ -303,7 +303,11 @@ any width reaches them; the first clk_i edge that samples the flag captures
 it and the clk_i ends clear at the second (with clk_i stopped, at the second
 edge after it resumes). The flag falls at the first edge with the clk_i ends
 in reset and trst_ni high, and they release two clk_i edges after that, with
-rst_ni high. The arbiter and the bus master are reset by
+rst_ni high. The flag also holds the tck_i ends in reset, so they release two
+TCK edges after it falls at the earliest: neither end leaves reset while the
+other still holds toggles from before it. With clk_i stopped through a trst,
+the TDRs and the tck_i crossing ends stay in reset until clk_i has run (the
+TAP, the SIBs and key_lock do not wait). The arbiter and the bus master are reset by
 rst_ni alone and keep clocking through a trst, so they sample each crossed
 word before or after the clear, never half cleared, and a trst never cuts an
 Avalon-MM transaction in half (section 10.4). A crossing's source word has no

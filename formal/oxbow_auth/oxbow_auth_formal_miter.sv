@@ -150,6 +150,7 @@ module oxbow_auth_formal_miter
       h_eq_xrst_tck_release_meta_q :
       assert (u_a.u_xrst_tck.release_meta_q == u_b.u_xrst_tck.release_meta_q);
       h_eq_xrst_tck_release_q : assert (u_a.u_xrst_tck.release_q == u_b.u_xrst_tck.release_q);
+      h_eq_xrst_clk_pend_q : assert (u_a.u_xrst_clk.pend_q == u_b.u_xrst_clk.pend_q);
       h_eq_xrst_clk_meta_q : assert (u_a.u_xrst_clk.u_sync.meta_q == u_b.u_xrst_clk.u_sync.meta_q);
       h_eq_xrst_clk_sync_q : assert (u_a.u_xrst_clk.u_sync.sync_q == u_b.u_xrst_clk.u_sync.sync_q);
       h_eq_por_clk_release_meta_q :

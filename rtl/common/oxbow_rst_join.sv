@@ -1,12 +1,14 @@
 // oxbow_rst_join: reset of a sub-domain of clk_i. Asserts asynchronously with
 // rst_ni, and at a clk_i edge after any low pulse of a second reset, however
 // short and whether clk_i runs or not; releases two edges after the pulse has
-// been taken and both resets are high.
+// been taken and both resets are high. pend_o holds the other end of a
+// crossing in reset until this end has been cleared.
 module oxbow_rst_join (
     input  logic clk_i,
     input  logic rst_ni,       // asynchronous assert (the parent domain's reset)
     input  logic sync_rst_ni,  // asynchronous low pulse, acted on at a clk_i edge
-    output logic rst_no
+    output logic rst_no,
+    output logic pend_o        // pulse taken, sub-domain not yet in reset: a flop
 );
 
   `include "oxbow_assert.svh"
@@ -37,6 +39,10 @@ module oxbow_rst_join (
   );
 
   assign rst_no = idle_sync;
+  // The crossing's other end, reset by the pulse directly, is also held in
+  // reset by this flag, so it cannot leave reset and see this end's old
+  // toggles before this end has cleared them
+  assign pend_o = pend_q;
 
   // A pulse taken at one edge clears the output at the next; the pending flag
   // falls only once the sub-domain is in reset

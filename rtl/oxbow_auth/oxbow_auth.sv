@@ -65,9 +65,11 @@ module oxbow_auth
   logic sys_rst_n;
   logic xrst_tck_n;
   logic xrst_clk_n;
+  logic xrst_clk_pend;
   logic por_clk_n;
 
-  assign any_rst_n = trst_ni && rst_ni && por_ni;
+  // The tck_i end also waits for the clk_i end to clear (oxbow_rst_join)
+  assign any_rst_n = trst_ni && rst_ni && por_ni && !xrst_clk_pend;
   assign sys_rst_n = trst_ni && rst_ni;
 
   oxbow_rst_sync u_xrst_tck (
@@ -80,7 +82,8 @@ module oxbow_auth
       .clk_i      (clk_i),
       .rst_ni     (por_ni),
       .sync_rst_ni(sys_rst_n),
-      .rst_no     (xrst_clk_n)
+      .rst_no     (xrst_clk_n),
+      .pend_o     (xrst_clk_pend)
   );
 
   oxbow_rst_sync u_por_clk (

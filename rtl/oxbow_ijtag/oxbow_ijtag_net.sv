@@ -109,15 +109,17 @@ module oxbow_ijtag_net
   // reset without the other; rst_ni alone for the arbiter and the bus master.
   // In clk_i a trst pulse of any width clears the crossing ends only at an edge
   // (oxbow_rst_join), so the arbiter and bus master, which keep clocking, never
-  // sample a word half cleared.
+  // sample a word half cleared; the tck_i ends stay in reset until the clk_i
+  // ends have cleared, so neither end sees the other's toggles from before.
   // ---------------------------------------------------------------------------
   logic trst_n;
   logic xrst_in_n;
   logic xrst_tck_n;
   logic xrst_clk_n;
+  logic xrst_clk_pend;
   logic rst_clk_n;
 
-  assign xrst_in_n = trst_ni & rst_ni;
+  assign xrst_in_n = trst_ni & rst_ni & !xrst_clk_pend;
 
   oxbow_rst_sync u_trst_sync (
       .clk_i (tck_i),
@@ -135,7 +137,8 @@ module oxbow_ijtag_net
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .sync_rst_ni(trst_ni),
-      .rst_no     (xrst_clk_n)
+      .rst_no     (xrst_clk_n),
+      .pend_o     (xrst_clk_pend)
   );
 
   oxbow_rst_sync u_rst_clk_sync (
