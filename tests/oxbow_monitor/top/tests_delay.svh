@@ -118,12 +118,20 @@ task automatic test_delay_codes();
   u_plant.plan_mode  = PLAN_DELAY_CODES;
   plan_all(1);
   apply_reset(5);
+  // Each write is sampled after the frame-start edge of the frame in
+  // progress, so it acts in the next frame (9.2). The edge is the tracker's:
+  // t = 3, or later where the previous frame's last slot still runs (4.3;
+  // t = 4,069 at the max configuration, whose syncs come FRAME_CYC apart).
   wait_frame(timeout_first - 1);
-  wait_edge(u_trk.trk_ref + 100);
+  wait_edge(u_trk.trk_start_edge + 100);
   u_bus.csr_write(A_DM_TIMEOUT, short_timeout);  // acts in the first timeout frame
+  if (u_trk.trk_frame_num != timeout_first - 1)
+    tb_error("DM_TIMEOUT write not sampled in the frame before the first timeout frame");
   wait_frame(timeout_last);
-  wait_edge(u_trk.trk_ref + 100);
-  u_bus.csr_write(A_DM_TIMEOUT, CFG.timeout_mask);  // above the limit: clamped
+  wait_edge(u_trk.trk_start_edge + 100);
+  u_bus.csr_write(A_DM_TIMEOUT, CFG.timeout_mask);  // above the limit: clamped from the next frame
+  if (u_trk.trk_frame_num != timeout_last)
+    tb_error("DM_TIMEOUT write not sampled in the last timeout frame");
   wait_frame(timeout_last + 3);
   wait_edge(u_trk.trk_ref + FRAME_BUSY);
   u_plant.plan_mode = PLAN_NONE;
