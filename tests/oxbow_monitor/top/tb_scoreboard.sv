@@ -39,6 +39,7 @@ module tb_scoreboard
   int dly_status_count[8];
   int dly_checked;
   int records_accepted;
+  int pushes_scheduled;  // pushes of the schedule so far, stored or dropped
   int gaps_seen;
   int drops_seen;
   int flagged_seen;
@@ -146,10 +147,14 @@ module tb_scoreboard
         exp_dly[rec_key(epoch, frame_num, slot_k, KIND_DELAY)] = decoded;
       end
     end
-    if (slot_c == C_PUSH_OFS && u_trk.ofs_enabled(slot_k))
+    if (slot_c == C_PUSH_OFS && u_trk.ofs_enabled(slot_k)) begin
       exp_push_q.push_back(rec_key(epoch, frame_num, slot_k, KIND_OFFSET));
-    if (slot_c == C_PUSH_DLY && u_trk.dly_enabled(slot_k))
+      pushes_scheduled++;
+    end
+    if (slot_c == C_PUSH_DLY && u_trk.dly_enabled(slot_k)) begin
       exp_push_q.push_back(rec_key(epoch, frame_num, slot_k, KIND_DELAY));
+      pushes_scheduled++;
+    end
   endfunction
 
   // Noise-free result of the C model's ideal search for a recorded offset

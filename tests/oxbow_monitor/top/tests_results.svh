@@ -2,6 +2,10 @@
 // into a full FIFO at the edge of an acceptance (section 8). Included in
 // tb_tests.
 
+// Throttled frames beyond the third while the throttle has not yet dropped
+// a record and stored one after it
+localparam int THR_EXTRA_FRAMES_MAX = 4;
+
 task automatic test_results_throttled();
   logic [31:0] drop_cnt;
   logic [31:0] status;
@@ -9,10 +13,16 @@ task automatic test_results_throttled();
   int pushed;
   int fill_frames;
   int shift;
+  int thr_drops0;
+  int thr_first_frame;
+  longint thr_first_t;
+  int thr_pushes0;
+  int never_frame;
+  int thr_last_frame;
   // Frames with the sink stalled: enough to fill the FIFO and drop
   fill_frames = (int'(FIFO_DEPTH) + 2 * int'(NUM_CH) - 1) / (2 * int'(NUM_CH)) + 1;
   shift = fill_frames - 2;
-  init_bench(longint'(12 + shift) * FRAME_EST + 60_000);
+  init_bench(longint'(12 + shift + THR_EXTRA_FRAMES_MAX) * FRAME_EST + 60_000);
   u_plant.plan_mode = PLAN_UNIFORM;
   plan_all(1);
   apply_reset(5);
@@ -26,9 +36,10 @@ task automatic test_results_throttled();
   u_sink.sink_mode = SINK_RANDOM;
   u_sink.sink_pct  = 3;
   wait_frame(5 + shift);
-  // About 2.4 windows of sink_on beats per frame: the accepts fall short of
-  // the pushes by more than a third of the FIFO, so that three throttled
-  // frames overflow it (8 beats at the defaults)
+  // About 2.4 windows of sink_on beats per FRAME_BUSY: the accepts fall short
+  // of the pushes by about a third of the FIFO a frame (8 beats at the
+  // defaults; frames spaced by less than FRAME_BUSY, FRAME_CYC at the max
+  // configuration, see fewer windows and fall shorter)
   u_sink.sink_mode = SINK_THROTTLED;
   u_sink.sink_on   = (6 * int'(NUM_CH) - int'(FIFO_DEPTH)) * 5 / 36;
   u_sink.sink_off  = frame_scaled(9000);
@@ -39,14 +50,49 @@ task automatic test_results_throttled();
     u_sink.sink_off = (6 * int'(NUM_CH) > int'(FIFO_DEPTH)) ?
         int'(FRAME_BUSY) * 3 / (6 * int'(NUM_CH) - int'(FIFO_DEPTH)) - 1 : int'(FRAME_BUSY) * 4;
   end
-  wait_frame(8 + shift);
+  // The throttled phase needs a gap of its own: a drop, then a record stored
+  // after it (flagged), before the stalled phase drops again. A shortfall of
+  // about a third of the FIFO a frame fills it late in the third throttled
+  // frame or after it (at the max and min configurations the first drop came
+  // in the third throttled frame with no window after it), so the phase
+  // runs on from its first drop (the model's DROP_CNT) for one whole window,
+  // which accepts sink_on beats from the full FIFO, then to the next push,
+  // and ends at the next frame start, not before frame 8 + shift
+  thr_last_frame = 8 + shift + THR_EXTRA_FRAMES_MAX;
+  thr_drops0 = oxm_ref_drop_cnt();
+  thr_first_frame = 0;
+  thr_first_t = 0;
+  while (oxm_ref_drop_cnt() == thr_drops0 &&
+         !(u_trk.trk_frame_num >= thr_last_frame && cycle - u_trk.trk_ref >= T_FRAME_START))
+    wait_cycles(1);
+  if (oxm_ref_drop_cnt() == thr_drops0) begin
+    tb_error("the throttled sink dropped no record");
+  end else begin
+    thr_first_frame = u_trk.trk_frame_num;
+    thr_first_t = cycle - u_trk.trk_ref;
+    wait_cycles(u_sink.sink_on + u_sink.sink_off);
+    thr_pushes0 = u_sb.pushes_scheduled;
+    while (u_sb.pushes_scheduled == thr_pushes0) wait_cycles(1);
+    if (u_trk.trk_frame_num >= thr_last_frame)
+      tb_error("the throttled phase ran past its last frame");
+  end
+  never_frame = u_trk.trk_frame_num + 1;
+  if (never_frame < 8 + shift) never_frame = 8 + shift;
+  wait_frame(never_frame);
+  $display("FIGURE throttled frames %0d to %0d, first throttled drop in frame %0d at t = %0d",
+           5 + shift, never_frame - 1, thr_first_frame, thr_first_t);
   u_sink.sink_mode = SINK_NEVER;
-  wait_frame(9 + shift);
-  wait_edge(u_trk.trk_ref + FRAME_BUSY - 50);
+  // The FIFO is full again when three beats are accepted 22 edges before the
+  // next frame's last slot pushes its offset record (t = FRAME_BUSY - 50 of
+  // that frame, which lies in the frame after it where frames are spaced by
+  // FRAME_CYC): the record is stored, flagged, ending the stalled phase's gap
+  wait_frame(never_frame + 1);
+  wait_edge(slot_edge(int'(NUM_CH) - 1, int'(C_PUSH_OFS)) - 22);
   u_sink.sink_mode = SINK_THROTTLED;
-  u_sink.sink_on   = 3;
-  u_sink.sink_off  = frame_scaled(200);
-  wait_frame(10 + shift);
+  u_sink.sink_on = 3;
+  u_sink.sink_off = frame_scaled(200);
+  u_sink.sink_phase = -1;  // the window opens at the next edge
+  wait_frame(never_frame + 2);
   wait_edge(u_trk.trk_ref + FRAME_BUSY);
   u_plant.plan_mode = PLAN_NONE;
   u_sink.drain(5000);
