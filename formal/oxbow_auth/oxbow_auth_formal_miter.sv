@@ -151,6 +151,10 @@ module oxbow_auth_formal_miter
       assert (u_a.u_xrst_tck.release_meta_q == u_b.u_xrst_tck.release_meta_q);
       h_eq_xrst_tck_release_q : assert (u_a.u_xrst_tck.release_q == u_b.u_xrst_tck.release_q);
       h_eq_xrst_clk_pend_q : assert (u_a.u_xrst_clk.pend_q == u_b.u_xrst_clk.pend_q);
+      h_eq_clk_end_clear_meta_q :
+      assert (u_a.u_clk_end_clear_sync.meta_q == u_b.u_clk_end_clear_sync.meta_q);
+      h_eq_clk_end_clear_sync_q :
+      assert (u_a.u_clk_end_clear_sync.sync_q == u_b.u_clk_end_clear_sync.sync_q);
       h_eq_xrst_clk_meta_q : assert (u_a.u_xrst_clk.u_sync.meta_q == u_b.u_xrst_clk.u_sync.meta_q);
       h_eq_xrst_clk_sync_q : assert (u_a.u_xrst_clk.u_sync.sync_q == u_b.u_xrst_clk.u_sync.sync_q);
       h_eq_por_clk_release_meta_q :

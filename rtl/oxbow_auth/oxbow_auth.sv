@@ -66,17 +66,30 @@ module oxbow_auth
   logic xrst_tck_n;
   logic xrst_clk_n;
   logic xrst_clk_pend;
+  logic xrst_tck_sync_n;
+  logic clk_end_clear;
   logic por_clk_n;
 
-  // The tck_i end also waits for the clk_i end to clear (oxbow_rst_join)
-  assign any_rst_n = trst_ni && rst_ni && por_ni && !xrst_clk_pend;
+  assign any_rst_n = trst_ni && rst_ni && por_ni;
   assign sys_rst_n = trst_ni && rst_ni;
 
   oxbow_rst_sync u_xrst_tck (
       .clk_i (tck_i),
       .rst_ni(any_rst_n),
-      .rst_no(xrst_tck_n)
+      .rst_no(xrst_tck_sync_n)
   );
+
+  // The tck_i end also waits, through two TCK flops, for a pending trst or
+  // rst to have cleared the clk_i end (oxbow_rst_join); both terms are flops
+  // cleared by the same asynchronous reset
+  oxbow_sync_cell u_clk_end_clear_sync (
+      .clk_i (tck_i),
+      .rst_ni(any_rst_n),
+      .d_i   (!xrst_clk_pend),
+      .q_o   (clk_end_clear)
+  );
+
+  assign xrst_tck_n = xrst_tck_sync_n && clk_end_clear;
 
   oxbow_rst_join u_xrst_clk (
       .clk_i      (clk_i),

@@ -117,9 +117,11 @@ module oxbow_ijtag_net
   logic xrst_tck_n;
   logic xrst_clk_n;
   logic xrst_clk_pend;
+  logic xrst_tck_sync_n;
+  logic clk_ends_clear;
   logic rst_clk_n;
 
-  assign xrst_in_n = trst_ni & rst_ni & !xrst_clk_pend;
+  assign xrst_in_n = trst_ni & rst_ni;
 
   oxbow_rst_sync u_trst_sync (
       .clk_i (tck_i),
@@ -130,8 +132,20 @@ module oxbow_ijtag_net
   oxbow_rst_sync u_xrst_tck_sync (
       .clk_i (tck_i),
       .rst_ni(xrst_in_n),
-      .rst_no(xrst_tck_n)
+      .rst_no(xrst_tck_sync_n)
   );
+
+  // The tck_i ends also wait, through two TCK flops, for a pending trst to
+  // have cleared the clk_i ends; both terms are flops cleared by the same
+  // asynchronous reset, so their AND asserts at once and releases on TCK
+  oxbow_sync_cell u_clk_ends_clear_sync (
+      .clk_i (tck_i),
+      .rst_ni(xrst_in_n),
+      .d_i   (!xrst_clk_pend),
+      .q_o   (clk_ends_clear)
+  );
+
+  assign xrst_tck_n = xrst_tck_sync_n & clk_ends_clear;
 
   oxbow_rst_join u_xrst_clk_join (
       .clk_i      (clk_i),
