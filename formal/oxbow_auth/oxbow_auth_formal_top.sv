@@ -251,6 +251,13 @@ module oxbow_auth_formal_top
       h_load_closed : assert (!load_in_flight || (unlock == '0));
       // A released reset synchronizer only falls again with its reset
       h_rst_tck : assert (!u_dut.u_xrst_tck.release_q || u_dut.u_xrst_tck.release_meta_q);
+      // The tck_i end's wait for the clk_i end: held while the flag is up,
+      // its second flop only behind its first
+      h_clk_end_clear :
+      assert (!u_dut.u_clk_end_clear_sync.sync_q || u_dut.u_clk_end_clear_sync.meta_q);
+      h_clk_end_pending :
+      assert (!u_dut.u_xrst_clk.pend_q ||
+              (!u_dut.u_clk_end_clear_sync.meta_q && !u_dut.u_clk_end_clear_sync.sync_q));
       h_rst_por : assert (!u_dut.u_por_clk.release_q || u_dut.u_por_clk.release_meta_q);
       h_por_seen : assert (!locked_seen_q || u_dut.u_por_clk.release_q);
     end
