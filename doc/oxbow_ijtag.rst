@@ -303,9 +303,11 @@ any width reaches them; the first clk_i edge that samples the flag captures
 it and the clk_i ends clear at the second (with clk_i stopped, at the second
 edge after it resumes). The flag falls at the first edge with the clk_i ends
 in reset and trst_ni high, and they release two clk_i edges after that, with
-rst_ni high. The flag also holds the tck_i ends in reset, so they release two
-TCK edges after it falls at the earliest: neither end leaves reset while the
-other still holds toggles from before it. With clk_i stopped through a trst,
+rst_ni high. The flag also holds the tck_i ends in reset through two TCK
+flops of their own (reset with xrst_tck_n's synchronizer): they release at the
+later of the second TCK edge after trst_ni and rst_ni are both high and the
+second TCK edge after the flag has fallen, so neither end leaves reset while
+the other still holds toggles from before it. With clk_i stopped through a trst,
 the TDRs and the tck_i crossing ends stay in reset until clk_i has run (the
 TAP, the SIBs and key_lock do not wait). The arbiter and the bus master are reset by
 rst_ni alone and keep clocking through a trst, so they sample each crossed
