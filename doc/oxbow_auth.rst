@@ -563,7 +563,9 @@ response; a response computed for another configuration; brute force with
 back-off of the exact length and lockout; lockout surviving trst and rst_ni,
 cleared by por_ni only; no entropy within the timeout; a repeated entropy
 word; unprogrammed key; trst, Test-Logic-Reset and rst_ni in every
-computation; TCK stopped in a computation; commands while busy and in
+computation; trst_ni and rst_ni pulses of 0.2 to 45 ns at swept phases in
+each computation, a failed response's verdict counted once or not at all
+(short_reset_pulse); TCK stopped in a computation; commands while busy and in
 back-off; random scans and resets throughout; the verdict's cycle count
 independent of the response and the key.
 
@@ -574,8 +576,10 @@ prove_min) and at the maximum (SEG_W 32, MAX_FAIL 15, BACKOFF_BASE 65535,
 ENTROPY_TIMEOUT 65535; prove_max), with tck_i and clk_i free (multiclock:
 any ratio, either clock stopped), the scan port, the entropy source and the
 three resets free (all low in the first step; for (a) and (b) trst_ni AND
-rst_ni rise only while xrst_clk_n is low, the rule of section 4), key_i a
-free constant:
+rst_ni rise only while xrst_clk_n is low, an assumption kept from the
+earlier rule of section 4 that a pulse last two clk_i periods, which the
+pending flag has since made unnecessary: the proof does not cover a rise
+with the clk_i end out of reset), key_i a free constant:
 
 ============================ ==================================================
 property                     statement and proof

@@ -1150,6 +1150,21 @@ reset_rst_mid_tx    rst_ni mid-transaction                    bus outputs low at
                                                               replay, pending 0
 engine_conflict     engine drives while the network owns      macros keep the network's
                                                               values, conflict sticky
+trst_clk_phase      trst_ni falling at 0.5 ns steps over      drive words clear at the second
+                    clk_i with the network owning channel 5,  clk_i edge, break-before-make, no
+                    and around the load edge of a bridge      other channel; every bus transfer
+                    WRITE                                     equals a command sent, whole or
+                                                              dropped whole; crossed words
+                                                              change only at clk_i edges
+trst_short_pulse    trst_ni pulses of 0.2 to 45 ns at swept   the clear as section 4 states;
+                    phases, back to back, with clk_i stopped  no command replayed or torn;
+                    through them, owning and bridging         break-before-make
+trst_tck_first      a trst with clk_i stopped, or TCK at 3 x  the tck_i ends wait for the clk_i
+                    clk_i and the pulse just after a clk_i    ends (section 4): no stale
+                    edge, then scans and bridge commands      response, captures as the model
+rst_join (unit)     oxbow_rst_join: pulses of 0.1 ns to       the rule of section 4 at every
+                    three periods at any phase, clk_i         edge
+                    stopped, rst_ni
 auth_unlock (AUTH)  full unlock through the TAP with a        exactly the mask's SIBs open,
                     credential from an independent            the others capture 0 and stay
                     PRESENT-128 reference, every mask of the  closed; relock by LOCK and by
@@ -1159,7 +1174,7 @@ auth_unlock (AUTH)  full unlock through the TAP with a        exactly the mask's
 =================== ========================================= ===============================
 
 AUTH mode (configuration ``auth`` of ``tests/cases/oxbow_ijtag/configs.list``)
-runs auth_unlock and, with the unlock of section 7.2 in place of the key,
+runs auth_unlock, trst_clk_phase, trst_short_pulse and trst_tck_first and, with the unlock of section 7.2 in place of the key,
 sib_random (path lengths with the 68-bit auth TDR), tdr_values, bridge_slave,
 clock_ratio, ofs_search and dly_codes. KEY mode runs every other test as in
 release 1.0.

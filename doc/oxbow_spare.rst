@@ -977,6 +977,10 @@ monitor_handover   a real oxbow_monitor instance with spare_req_o rises in the f
                    monitor ``spare_req_o`` drives     the spare model predicts (R + H of
                    ``spare_req_i``, one sync_i for    the first accepted sync after
                    both, sync period 22,000 cycles    settle)
+req_tear           ``spare_req_i`` cleared between    the queue's request input changes
+                   edges (bench-driven at swept       only at clk_i edges; queue state,
+                   phases, and by a reset of          FIFO and wait set as the model;
+                   oxbow_monitor alone)               the channel served afterwards
 ================== ================================== ==================================
 
 Cover points: every step of every job kind; every dispatch rank; every
