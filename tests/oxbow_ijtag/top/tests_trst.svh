@@ -37,8 +37,10 @@ always @(posedge clk) begin
   realtime t_edge;
   t_edge = $realtime;
   #(100ps);
+`ifndef OXB_GATE_LEVEL
   if (u_dut.u_net.u_avmm_bridge.cmd_valid === 1'b1 && !tp_cmd_valid_q) tp_load_t.push_back(t_edge);
   tp_cmd_valid_q = u_dut.u_net.u_avmm_bridge.cmd_valid === 1'b1;
+`endif
 end
 
 // Macro drive during the whole test, trst_ni low or high: only channel 5 may
@@ -76,12 +78,24 @@ always @(posedge clk) begin
 end
 
 // The drive words as they enter the arbiter (X1's ofs word, X3's enables)
+`ifndef OXB_GATE_LEVEL
 function automatic bit [21:0] tp_arb_ofs();
   return 22'(u_dut.u_net.u_arbiter.net_ofs_i);
 endfunction
 function automatic bit [15:0] tp_arb_den();
   return 16'(u_dut.u_net.u_arbiter.net_dm_en_i);
 endfunction
+`else
+// The netlist has no arbiter instance: the test is not run at gate level
+function automatic bit [21:0] tp_arb_ofs();
+  $fatal(1, "trst_clk_phase probes the RTL hierarchy; not a gate-level test");
+  return '0;
+endfunction
+function automatic bit [15:0] tp_arb_den();
+  $fatal(1, "trst_clk_phase probes the RTL hierarchy; not a gate-level test");
+  return '0;
+endfunction
+`endif
 
 task automatic tp_trst_release();
   tck_n_cycles(1, 2);

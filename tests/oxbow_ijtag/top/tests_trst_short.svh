@@ -20,6 +20,7 @@ bit ts_chk = 0;
 int ts_rst_err = 0;
 realtime ts_t_edge = 0;
 always @(posedge clk) ts_t_edge = $realtime;
+`ifndef OXB_GATE_LEVEL
 always @(posedge clk) begin
   #(200ps);
   if (ts_chk && m != null && rst_n) begin
@@ -40,6 +41,7 @@ always @(u_dut.u_net.xrst_clk_n or u_net2.xrst_clk_n) begin
   if (ts_chk && rst_n && $realtime != ts_t_edge)
     err($sformatf("trst_short_pulse: xrst_clk_n changed at %0t, between clk_i edges", $realtime));
 end
+`endif
 
 // One trst_ni low pulse of w_ps; neither edge of it in a clk_i edge's time
 // step (a race between simulator processes, not a phase): a rise that would
