@@ -1554,7 +1554,10 @@ module tb_top #(
   int tear_cmp_n = 0;
 
   // Queue unit ports of section 5 (ch_state, head_valid, wait_valid/wait_ch)
-  // against the model after every edge; all are logic of flops only
+  // against the model after every edge; all are logic of flops only. The
+  // flat gate-level netlist has no unit instances (OXBOW_GL_NETLIST, set by
+  // tests/oxbow_spare/gl/build.args), so there req_tear is not run.
+`ifndef OXBOW_GL_NETLIST
   always @(negedge clk_i) begin
     if (tear_cmp_on && rst_ni === 1'b1 && model.internal_rst_n) begin
       tear_cmp_n++;
@@ -1596,6 +1599,7 @@ module tb_top #(
       end
     end
   end
+`endif
 
   task automatic wait_ch_state(int c, int st, int limit, string what);
     int n = 0;
@@ -1775,6 +1779,10 @@ module tb_top #(
   endtask
 
   task automatic test_req_tear();
+`ifdef OXBOW_GL_NETLIST
+    tb_error(
+        "req_tear: reads the request queue unit's ports, which the flat netlist does not have");
+`else
     int phases[$];
     int n_mon = 4;
     int n_trials = 0;
@@ -1879,6 +1887,7 @@ module tb_top #(
         "req_tear: queue compared with the model after %0d edges; edge-change check: %0d changes of the queue's spare_req_i, %0d between edges",
         tear_cmp_n, u_dut.u_request_queue.u_req_edge_chk.checked_changes,
         u_dut.u_request_queue.u_req_edge_chk.bad_changes);
+`endif
   endtask
 
   // ---------------------------------------------------------------------------
