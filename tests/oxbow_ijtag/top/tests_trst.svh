@@ -37,7 +37,7 @@ always @(posedge clk) begin
   realtime t_edge;
   t_edge = $realtime;
   #(100ps);
-`ifndef OXB_GATE_LEVEL
+`ifndef OXBOW_GL_NETLIST
   if (u_dut.u_net.u_avmm_bridge.cmd_valid === 1'b1 && !tp_cmd_valid_q) tp_load_t.push_back(t_edge);
   tp_cmd_valid_q = u_dut.u_net.u_avmm_bridge.cmd_valid === 1'b1;
 `endif
@@ -78,7 +78,7 @@ always @(posedge clk) begin
 end
 
 // The drive words as they enter the arbiter (X1's ofs word, X3's enables)
-`ifndef OXB_GATE_LEVEL
+`ifndef OXBOW_GL_NETLIST
 function automatic bit [21:0] tp_arb_ofs();
   return 22'(u_dut.u_net.u_arbiter.net_ofs_i);
 endfunction

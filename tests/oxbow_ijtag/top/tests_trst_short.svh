@@ -20,7 +20,7 @@ bit ts_chk = 0;
 int ts_rst_err = 0;
 realtime ts_t_edge = 0;
 always @(posedge clk) ts_t_edge = $realtime;
-`ifndef OXB_GATE_LEVEL
+`ifndef OXBOW_GL_NETLIST
 always @(posedge clk) begin
   #(200ps);
   if (ts_chk && m != null && rst_n) begin
