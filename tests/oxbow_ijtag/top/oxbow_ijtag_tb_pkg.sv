@@ -146,10 +146,33 @@ package oxbow_ijtag_tb_pkg;
     int tap_rel;  // TCK edges since trst_ni rose while tap_rst
     bit trst_pin;
 
-    // xrst_tck_n (trst_ni AND rst_ni), the TDRs' reset
+    // xrst_tck_n, the tck_i ends' reset (section 4): the reset synchronizer
+    // of trst_ni AND rst_ni (x_rel: its edges since both pins high, released
+    // at the second) ANDed with two TCK flops of the pending flag's complement
+    // (x_w1, x_w2, reset with the synchronizer): the ends release at the
+    // later of the second TCK edge after both pins are high and the second
+    // TCK edge after the flag has fallen
     bit x_rst;
     int x_rel;
+    bit x_w1;
+    bit x_w2;
     bit rst_pin;
+    // oxbow_auth's own tck_i end (doc/oxbow_auth.rst section 4): the same
+    // structure on trst_ni AND rst_ni AND por_ni, held by its own pending flag
+    // (a_pend, set by a fall of trst_ni AND rst_ni), whose clk_i end is reset
+    // by por_ni and through two flops by the flag (a_cap, a_run); AUTH only
+    bit a_rst;
+    int a_rel;
+    bit a_w1;
+    bit a_w2;
+    bit a_pend;
+    bit a_cap;
+    bit a_run;
+    // times of the last TCK edge and of the last fall of either pending flag:
+    // a flag that falls in a TCK edge's own time step is a race the
+    // specification leaves open (the edge may see it either way)
+    realtime t_tck_edge;
+    realtime t_flag_fall;
     // xrst_clk_n, the clk_i ends' reset (section 4): a trst_ni fall sets a
     // pending flag at once (x_pend), held until the clk_i ends are in reset;
     // the first clk_i edge that samples the flag captures it (x_cap low) and
@@ -309,9 +332,20 @@ package oxbow_ijtag_tb_pkg;
       tap_rel = 0;
       x_rst = 1;
       x_rel = 0;
+      x_w1 = 0;
+      x_w2 = 0;
       x_pend = 1;
       x_cap = 0;
       x_clk_run = 0;
+      a_rst = 1;
+      a_rel = 0;
+      a_w1 = 0;
+      a_w2 = 0;
+      a_pend = 1;
+      a_cap = 0;
+      a_run = 0;
+      t_tck_edge = -1;
+      t_flag_fall = -1;
       x_sent_in_rst = 0;
       x_clears = 0;
       trst_reset();
@@ -395,8 +429,8 @@ package oxbow_ijtag_tb_pkg;
         x_pend  = 1;
         tap_rst = 1;
         tap_rel = 0;
-        x_rst   = 1;
-        x_rel   = 0;
+        x_tck_assert();
+        a_tck_assert(1);
       end
       trst_pin = value;
     endfunction
@@ -404,17 +438,41 @@ package oxbow_ijtag_tb_pkg;
     function void set_rst(bit value);
       if (!value) begin
         rst_reset();
-        x_rst = 1;
-        x_rel = 0;
+        x_tck_assert();
+        a_tck_assert(1);
         // TDR flops in the current path hold their reset value
-        zero_tdrs_in_path();
+        zero_tdrs_in_path(1, 1);
       end
       rst_pin = value;
     endfunction
 
-    function void zero_tdrs_in_path();
+    // xrst_tck_n asserted (trst_ni or rst_ni low): the synchronizer and the
+    // wait flops reset at once
+    function void x_tck_assert();
+      x_rst = 1;
+      x_rel = 0;
+      x_w1  = 0;
+      x_w2  = 0;
+    endfunction
+
+    // oxbow_auth's tck_i end asserted (trst_ni, rst_ni or por_ni low); a fall
+    // of trst_ni or rst_ni (set_flag) sets its pending flag: a fall of their
+    // AND, or the AND low already, where the flag is up anyway (it falls
+    // only with the AND high)
+    function void a_tck_assert(bit set_flag);
+      a_rst = 1;
+      a_rel = 0;
+      a_w1  = 0;
+      a_w2  = 0;
+      if (set_flag) a_pend = 1;
+    endfunction
+
+    // TDR flops in the current path to their reset value: the network's
+    // TDRs (net) and, in AUTH, the auth TDR (auth)
+    function void zero_tdrs_in_path(bit net, bit auth_tdr);
       foreach (el_id[i]) begin
-        if ((el_id[i] >= EL_BR && el_id[i] < EL_IDCODE) || (auth_mode && el_id[i] == EL_KEY)) begin
+        if ((net && el_id[i] >= EL_BR && el_id[i] < EL_IDCODE) ||
+            (auth_tdr && auth_mode && el_id[i] == EL_KEY)) begin
           for (int b = 0; b < el_len[i]; b++) begin
             pv[el_off[i]+b] = 0;
             pc[el_off[i]+b] = 1;
@@ -460,9 +518,30 @@ package oxbow_ijtag_tb_pkg;
         end
         arb_words(ofs_upd, dly_en);
       end
+      if (x_pend && !pend_n) flag_fell(trst_pin && rst_pin);
       x_pend = pend_n;
       x_cap = cap_n;
       x_clk_run = run_n;
+      // oxbow_auth's join: input trst_ni AND rst_ni, its clk_i end reset by
+      // por_ni directly
+      pend_n = a_pend && !(trst_pin && rst_pin && !a_run);
+      cap_n = por_pin && !a_pend;
+      run_n = por_pin && a_cap;
+      if (auth_mode && a_pend && !pend_n) flag_fell(trst_pin && rst_pin && por_pin);
+      a_pend = pend_n;
+      a_cap = cap_n;
+      a_run = run_n;
+    endfunction
+
+    // A pending flag falls at this clk_i edge: a TCK edge in the same time
+    // step may sample it either way (a race the specification leaves open),
+    // which the model cannot predict; only while the wait flops sample it
+    // (src, their synchronizer's source, high)
+    function void flag_fell(bit src);
+      if (!src) return;
+      t_flag_fall = $realtime;
+      if (t_tck_edge == $realtime)
+        bench_error("a pending flag fell in a TCK edge's time step (release edge a race)");
     endfunction
 
     // The clk_i ends cannot take a word now (pending flag or reset)
@@ -651,17 +730,41 @@ package oxbow_ijtag_tb_pkg;
         a_last_ent = 0;
         if (auth_mode) begin
           auth_reset();
-          x_rst = 1;
-          x_rel = 0;
-          zero_tdrs_in_path();
+          zero_tdrs_in_path(0, 1);
         end
+        // por_ni resets oxbow_auth's tck_i end and, directly, its clk_i end;
+        // it sets no pending flag and does not reach the network's resets
+        a_tck_assert(0);
+        a_cap = 0;
+        a_run = 0;
       end
       por_pin = value;
     endfunction
 
-    // the auth reset (trst AND rst AND por) as the model's TDR reset
-    function bit x_release_ok();
-      return trst_pin && rst_pin && (por_pin || !auth_mode);
+    // One TCK edge of a tck_i end's reset, with the values before it: while
+    // src (the synchronizer's source) is low everything stays reset; else the
+    // synchronizer counts the edge and the wait flops shift the complement
+    // of the pending flag; the end runs with both the synchronizer's second
+    // edge and the second wait flop
+    function void tck_end_edge(input bit src, input bit pend, inout int rel, inout bit w1,
+                               inout bit w2, inout bit rst);
+      if (!src) return;
+      if (rel < 2) rel++;
+      w2  = w1;
+      w1  = !pend;
+      rst = !(rel >= 2 && w2);
+    endfunction
+
+    // One TCK edge of xrst_tck_n and of oxbow_auth's tck_i end
+    function void x_tck_edge();
+      bit was;
+      t_tck_edge = $realtime;
+      if (t_flag_fall == $realtime)
+        bench_error("a TCK edge in a pending flag's falling time step (release edge a race)");
+      tck_end_edge(trst_pin && rst_pin, x_pend, x_rel, x_w1, x_w2, x_rst);
+      was = a_rst;
+      tck_end_edge(trst_pin && rst_pin && por_pin, a_pend, a_rel, a_w1, a_w2, a_rst);
+      if (was && !a_rst) auth_event(0);
     endfunction
 
     function void auth_event(int need_c);
@@ -826,7 +929,7 @@ package oxbow_ijtag_tb_pkg;
       c = '0;
       c[AUTH_TDR_W-1:0] = '1;
       a_cap_chal = 0;
-      if (x_rst) begin
+      if (a_rst) begin
         push_word(EL_KEY, AUTH_TDR_W, v, c);
         return;
       end
@@ -1075,7 +1178,7 @@ package oxbow_ijtag_tb_pkg;
             sib_u[el_id[i]] = w[0] && !lock_before[el_id[i]];
           end else sib_u[el_id[i]] = w[0];
         end else if (el_id[i] == EL_KEY && auth_mode) begin
-          if (!x_rst) auth_update(w);
+          if (!a_rst) auth_update(w);
         end else if (el_id[i] == EL_KEY) begin
           key_in = 1;
           key_match = 1;
@@ -1166,18 +1269,18 @@ package oxbow_ijtag_tb_pkg;
       fin_h[2]  = fin_h[1];
       fin_h[1]  = fin_h[0];
       fin_h[0]  = pins.finish;
+      // the comp and finish synchronizers are on xrst_tck_n: an edge in
+      // reset leaves their first flop at 0
+      if (x_rst) begin
+        comp_h[0] = 0;
+        fin_h[0]  = '0;
+      end
       if (tap_rst) begin
         if (trst_pin) begin
           tap_rel++;
           if (tap_rel >= 2) tap_rst = 0;
         end
-        if (x_rst && x_release_ok()) begin
-          x_rel++;
-          if (x_rel >= 2) begin
-            x_rst = 0;
-            auth_event(0);
-          end
-        end
+        x_tck_edge();
         return;
       end
       for (int idx = EL_SIB_MON; idx <= EL_SIB_DLY; idx++) lock_before[idx] = sib_locked(idx);
@@ -1228,16 +1331,13 @@ package oxbow_ijtag_tb_pkg;
       for (int idx = EL_SIB_MON; idx <= EL_SIB_DLY; idx++) if (lock_before[idx]) sib_u[idx] = 0;
       if (x_rst) begin
         tdr_reset();
-        if (auth_mode) auth_reset();
-        if (instr() == 2) zero_tdrs_in_path();
-        if (x_release_ok()) begin
-          x_rel++;
-          if (x_rel >= 2) begin
-            x_rst = 0;
-            auth_event(0);
-          end
-        end
+        if (instr() == 2) zero_tdrs_in_path(1, 0);
       end
+      if (a_rst && auth_mode) begin
+        auth_reset();
+        if (instr() == 2) zero_tdrs_in_path(0, 1);
+      end
+      x_tck_edge();
       state = nxt;
     endfunction
 
@@ -1305,6 +1405,14 @@ package oxbow_ijtag_tb_pkg;
     bit last_din[$];  // TDI and TDO streams of the last network scan
     bit last_dout[$];
     int last_len;
+    // The model's TDO (and care bit) at every Shift-DR edge of the current
+    // dr_scan, and whether a TDR (network or auth) was held in reset at one
+    // of them: it clears the bits that pass it (section 4), so the marker
+    // comes out where the model's shift puts it, or not at all
+    bit rec_pred = 0;
+    bit pred_tdo[$];
+    bit pred_care[$];
+    bit pred_saw_rst;
     int len_checked = 0;
     int len_min = 100000, len_max = 0;
     bit lens_seen[int];
@@ -1379,6 +1487,11 @@ package oxbow_ijtag_tb_pkg;
         err($sformatf(
             "client-port network: scan_out %b expected %b (bit %0d)", vif.n2_so, ptdo, shift_idx));
       if (!m.tap_rst) cov_trans[m.state][tms_v]++;
+      if (rec_pred && pre == ST_SHIFT_DR && !m.tap_rst) begin
+        pred_tdo.push_back(ptdo);
+        pred_care.push_back(pcare);
+        if (m.x_rst || (m.auth_mode && m.a_rst)) pred_saw_rst = 1;
+      end
       pins = sample_pins();
       vif.tck = 1;
       m.step(tms_v, tdi_v, pins);
@@ -1422,6 +1535,10 @@ package oxbow_ijtag_tb_pkg;
     task dr_scan(input bit din[$], output bit dout[$], input int idle_after = 1);
       bit bit_out;
       dout.delete();
+      pred_tdo.delete();
+      pred_care.delete();
+      pred_saw_rst = 0;
+      rec_pred = 1;
       tck_n_cycles(1, 1);  // Select-DR
       tck_n_cycles(0, 1);  // Capture-DR
       if (din.size() == 0) begin
@@ -1462,6 +1579,7 @@ package oxbow_ijtag_tb_pkg;
           end
         end
       end
+      rec_pred = 0;
       tck_n_cycles(1, 1);  // Exit1-DR -> Update-DR
       tck_n_cycles(0, 1);  // the update edge, -> Run-Test/Idle
       tck_n_cycles(0, idle_after);
@@ -1554,7 +1672,32 @@ package oxbow_ijtag_tb_pkg;
         for (int j = 0; j < FLUSH_W; j++) if (dout[d+j] != marker[j]) hit = 0;
         if (hit) measured = d;
       end
-      if (measured != len) err($sformatf("path length by flush %0d, model %0d", measured, len));
+      if (!pred_saw_rst) begin
+        if (measured != len) err($sformatf("path length by flush %0d, model %0d", measured, len));
+      end else begin
+        // a TDR of the path held in reset at a Shift-DR edge (the pending
+        // flag or a release still due, section 4): the marker as the model's
+        // stream has it (a bit of unknown value never hits)
+        int exp_meas;
+        exp_meas = -1;
+        if (pred_tdo.size() != dout.size())
+          err($sformatf("bench: %0d predicted bits for %0d scanned", pred_tdo.size(), dout.size()));
+        for (int d = 0; d + FLUSH_W <= pred_tdo.size() && exp_meas < 0; d++) begin
+          bit hit;
+          if (d < len - 8) continue;
+          hit = 1;
+          for (int j = 0; j < FLUSH_W; j++)
+            if (!pred_care[d+j] || pred_tdo[d+j] != marker[j]) hit = 0;
+          if (hit) exp_meas = d;
+        end
+        if (measured != exp_meas)
+          err($sformatf(
+              "path length by flush %0d, model %0d (a TDR of the path in reset in the scan: marker expected at %0d)",
+              measured,
+              len,
+              exp_meas
+              ));
+      end
       len_checked++;
       lens_seen[len] = 1;
       if (len < len_min) len_min = len;

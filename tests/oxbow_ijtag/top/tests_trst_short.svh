@@ -381,9 +381,13 @@ task automatic ts_bridge_stopped(int iter, bit done_first, int w_ps, bit [31:0] 
       (on_bus && tp_bus_log[n0].wr) ? "WHOLE on the bus, once" : "DROPPED whole, no bus transfer");
 endtask
 
-// (b'') KEY mode: the pulse with clk_i stopped, the TAP back and a new WRITE
-// issued while the clk_i ends are still pending; clk_i restarted: the write
-// reaches the bus exactly once and its response arrives
+// (b'') KEY mode: the pulse with clk_i stopped, the TAP back and a WRITE
+// issued while the clk_i ends are still pending: the pending flag holds the
+// TDRs in reset (section 4: with clk_i stopped through a trst they stay in
+// reset until clk_i has run), so the write is dropped and never reaches the
+// bus. clk_i restarted: the bridge TDR reads pending, done and every response
+// field 0 (no response taken from before the pulse), and the same WRITE sent
+// again reaches the bus exactly once and its response arrives
 task automatic ts_bridge_sent_pending(int iter, int w_ps, bit [31:0] value, inout bit [31:0] ch_en,
                                       input int rst_base);
   tp_xfer_t sent[$];
@@ -404,8 +408,14 @@ task automatic ts_bridge_sent_pending(int iter, int w_ps, bit [31:0] value, inou
   nb = bus_done;
   br_issue(2'b10, 16'(A_CH_EN), value, 4'hF);
   if (!m.x_clk_held()) err({where, ": the clk_i ends not pending at the send"});
+  if (!m.x_rst) err({where, ": the model's tck_i ends not in reset at the send"});
   #(100ns);
   clk_run = 1;
+  wait_clk(200);
+  if (bus_done != nb) err({where, ": the WRITE sent while the TDRs were in reset reached the bus"});
+  ts_br_status_clear({where, ", clk_i restarted"});
+  nb = bus_done;
+  br_issue(2'b10, 16'(A_CH_EN), value, 4'hF);
   wait_bus_done(nb, 200);
   br_poll();
   check_eq({where, ": bridge error"}, brc[57], 0);
@@ -422,14 +432,15 @@ task automatic ts_bridge_sent_pending(int iter, int w_ps, bit [31:0] value, inou
   ch_en = rd;
   $display(
       "%s: %s", where,
-      drv.n_err == e0 ? "the write sent while the clk_i ends were pending reached the bus once, status clean" : "FAILED (errors above)");
+      drv.n_err == e0 ? "the write sent while the clk_i ends were pending was dropped (TDRs in reset), sent again it reached the bus once, status clean" : "FAILED (errors above)");
 endtask
 
 // (b, fast TCK) TCK faster than clk_i: one WRITE completed and its response
 // taken (the crossing's toggles both 1), then a pulse p_ps after a clk_i edge
-// with TCK running on at once, so the tck_i end is out of reset before the
-// clk_i end clears (section 4: both ends reset by the pulse): no response may
-// arrive for it and the write is not replayed
+// with TCK running on at once, so TCK has its two release edges after
+// trst_ni before the clk_i end clears (section 4: the pending flag holds the
+// tck_i end until the clk_i end is in reset): no response may arrive for it
+// and the write is not replayed
 task automatic ts_bridge_fast_tck(int iter, int p_ps, int w_ps, bit [31:0] value,
                                   inout bit [31:0] ch_en, input int rst_base);
   tp_xfer_t sent[$];
@@ -588,9 +599,10 @@ endtask
 // end has cleared (section 4: "a crossing never sees one end reset and the
 // other not"; TCK and clk_i at any ratio, either may stop). (1) KEY mode:
 // clk_i stopped, a trst_ni pulse, the TAP back and a WRITE issued while the
-// clk_i ends are still pending, clk_i restarted: the bridge TDR must read
-// pending, done and the response fields 0 until the write's own response,
-// and the write reach the bus exactly once. (2) TCK at 3 x clk_i, one WRITE
+// clk_i ends are still pending: the TDRs are still in reset, so the write is
+// dropped; clk_i restarted: the bridge TDR must read pending, done and the
+// response fields 0, and the write sent again reach the bus exactly once,
+// with its own response. (2) TCK at 3 x clk_i, one WRITE
 // completed (the crossing's toggles both 1), a pulse just after a clk_i edge
 // and TCK running at once: no response may arrive for the old command, no
 // replay.

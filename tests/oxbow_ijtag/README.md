@@ -52,6 +52,24 @@ Written from `doc/oxbow_ijtag.rst` (and, for the monitor tests,
   and the ends release two edges after that. A word sent (X1, X3, X5) while
   the ends are pending or in reset loads after the release: its settle
   window restarts there.
+- The model's xrst_tck_n (`x_rst`, `x_rel`, `x_w1`, `x_w2`) follows section
+  4: the reset synchronizer of trst_ni AND rst_ni (released at its second
+  TCK edge with both high) ANDed with two TCK flops of the pending flag's
+  complement, reset with the synchronizer; the TDRs, mon shadow and the tck_i
+  crossing ends run from the later of the two, at any TCK/clk_i ratio and
+  with either clock stopped (clk_i stopped through a trst: in reset until
+  clk_i has run and TCK has two edges after the flag's fall). The comp and
+  finish synchronizers hold 0 through it. In AUTH, oxbow_auth's tck_i end
+  (`a_rst`) has the same structure on trst_ni AND rst_ni AND por_ni, held by
+  its own pending flag (set by a fall of trst_ni AND rst_ni, its clk_i end
+  reset directly by por_ni); the auth TDR and unlock bits follow it. Its
+  specification states the hold but not the release edges: the model takes
+  the network's rule. A flag falling in a TCK edge's own time step is a
+  race the specification leaves open: the model reports it as a bench
+  error. A TDR held in reset at a Shift-DR edge clears the bits that pass
+  it, so a network scan's path-length marker is then expected where the
+  model's own TDO stream has it (or nowhere), not at the path length; every
+  other scan must find it at the path length.
 - `top/tests_trst_short.svh`, test `trst_short_pulse` (sections 4, 9, 10.4,
   12): xrst_clk_n of both networks is compared with the model after every
   clk_i edge and must not change between edges. (a) Network owning channel
@@ -68,9 +86,11 @@ Written from `doc/oxbow_ijtag.rst` (and, for the monitor tests,
   response field 0; the next response's count is the bus's transfers since
   rst_ni. Also with clk_i stopped (the write in flight or completed), with
   TCK at 3 x clk_i (a completed write, the pulse just after an edge, TCK
-  running at once, so the tck_i end is out of reset before the clk_i end
-  clears), and in KEY mode a write sent while the clk_i ends are still
-  pending (clk_i stopped), which must reach the bus exactly once.
+  running at once, so TCK has its two release edges after trst_ni before
+  the clk_i end clears and the flag alone holds the tck_i end), and in KEY mode a write sent while the clk_i ends are still
+  pending (clk_i stopped): the pending flag holds the TDRs in reset, so it
+  must not reach the bus; after clk_i has run the bridge TDR reads all 0 and
+  the write sent again must reach the bus exactly once.
 - `unit/rst_join`: `oxbow_rst_join` against the rule of section 4 (a model
   that replays every input change at the next edge), with pulses of 0.1 ns
   to three periods at random phases, back to back, with clk_i stopped and
