@@ -529,8 +529,8 @@ package oxbow_ijtag_tb_pkg;
       run_n = por_pin && a_cap;
       if (auth_mode && a_pend && !pend_n) flag_fell(trst_pin && rst_pin && por_pin);
       a_pend = pend_n;
-      a_cap = cap_n;
-      a_run = run_n;
+      a_cap  = cap_n;
+      a_run  = run_n;
     endfunction
 
     // A pending flag falls at this clk_i edge: a TCK edge in the same time
@@ -1686,8 +1686,9 @@ package oxbow_ijtag_tb_pkg;
           bit hit;
           if (d < len - 8) continue;
           hit = 1;
-          for (int j = 0; j < FLUSH_W; j++)
+          for (int j = 0; j < FLUSH_W; j++) begin
             if (!pred_care[d+j] || pred_tdo[d+j] != marker[j]) hit = 0;
+          end
           if (hit) exp_meas = d;
         end
         if (measured != exp_meas)

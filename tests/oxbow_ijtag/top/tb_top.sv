@@ -484,6 +484,33 @@ module tb_top #(
     if (m != null) m.clk_tick(trim_packed(), 16'(mon_spare));
   end
 
+  // xrst_tck_n of both networks against the model (section 4) 1 ps after
+  // every TCK rising edge, from the first trst_ni fall on (the pending flag
+  // and both synchronizers known from there); it may rise only at a TCK edge
+  bit xtck_chk = 0;
+  int xtck_err = 0;
+  realtime t_tck_rise = -1;
+  always @(posedge tck) begin
+    t_tck_rise = $realtime;
+    #(1ps);
+    if (xtck_chk && m != null &&
+        (u_dut.u_net.xrst_tck_n !== !m.x_rst || u_net2.xrst_tck_n !== !m.x_rst)) begin
+      xtck_err++;
+      if (xtck_err <= 10)
+        err($sformatf(
+            "xrst_tck_n %b (network 2: %b) after the TCK edge at %0t, the specification's %b",
+            u_dut.u_net.xrst_tck_n,
+            u_net2.xrst_tck_n,
+            t_tck_rise,
+            !m.x_rst
+            ));
+    end
+  end
+  always @(posedge u_dut.u_net.xrst_tck_n or posedge u_net2.xrst_tck_n) begin
+    if (xtck_chk && $realtime != t_tck_rise)
+      err($sformatf("xrst_tck_n rose at %0t, not at a TCK edge", $realtime));
+  end
+
   // Plant: comparator from the macro drive, delay monitors from dm_en_o
   int dm_cyc[16];
   always @(posedge clk) begin
@@ -509,6 +536,7 @@ module tb_top #(
   task automatic set_trst(bit value);
     trst_n = value;
     m.set_trst(value);
+    if (!value) xtck_chk = 1;
     if (!value) drive_net2();
   endtask
 
