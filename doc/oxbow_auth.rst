@@ -148,9 +148,12 @@ trst_ni or rst_ni clears the tck_i end at once and the clk_i end at a clk_i
 edge: its fall sets a pending flag at once, held until the clk_i end is in
 reset (``oxbow_rst_join``), so a pulse of any width reaches it; the first
 clk_i edge that samples the flag captures it, the clk_i end (and
-``entropy_req_o`` with it) clears at the second. The flag also holds the
-tck_i end in reset, so neither end leaves reset while the other still holds
-toggles from before it. So the guard and the last
+``entropy_req_o`` with it) clears at the second. The flag falls at the
+first clk_i edge with the clk_i end in reset and trst_ni AND rst_ni high. It
+also holds the tck_i end in reset through two TCK flops of its own: the tck_i
+end releases at the later of the second TCK edge after trst_ni, rst_ni and
+por_ni are all high and the second TCK edge after the flag has fallen, so
+neither end leaves reset while the other still holds toggles from before it. So the guard and the last
 challenge word (por_ni alone), which keep clocking, sample the verdict pulses
 and the protocol state before or after the clear, never half cleared. trst_ni or rst_ni drops any command in
 flight, the SSAK, the challenge and the open mask; they leave the failure

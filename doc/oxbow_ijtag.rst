@@ -5,8 +5,9 @@ oxbow-ijtag block specification
 :Block: ``oxbow_ijtag`` (TAP top) and ``oxbow_ijtag_net`` (network top)
 :Clocks: ``tck_i`` and ``clk_i``, 50 MHz each, asynchronous, IHP SG13G2
 :Companion of: oxbow-monitor (``doc/oxbow_monitor.rst``)
-:Version: release 1.1 (IDCODE version field 1, ``0x1168_7001``): release 1.0 and the lock
-           mode (section 7); measured figures in section 17
+:Version: release 1.2 (IDCODE version field 1, ``0x1168_7001``): release 1.1 (1.0 and the
+           lock mode, section 7) with the crossing resets repaired (section 4);
+           measured figures in section 17
 
 .. contents::
    :depth: 2
@@ -292,7 +293,9 @@ protocol, cipher and the clk_i ends by por_ni and, at a clk_i edge through two
 flops, by trst_ni AND rst_ni in clk_i, its guard
 (failure count, back-off, lockout) and last challenge word by por_ni alone
 in clk_i. So in AUTH mode rst_ni alone closes every lockable segment too (the
-unlock bits reset), unlike key_lock, which trst alone resets.
+unlock bits reset), unlike key_lock, which trst alone resets; and after an
+rst_ni pulse the auth TDR waits for clk_i as the network's TDRs do after a
+trst (oxbow_auth's own pending flag, which rst_ni sets as well).
 
 Both ends of every crossing are reset by trst_ni or rst_ni, so a crossing
 never sees one end reset and the other not; that is what makes a toggle
@@ -1217,7 +1220,25 @@ the bound before the next command and before opening a segment.
 17. Releases
 ============
 
-17.1 Release 1.1
+17.1 Release 1.2
+----------------
+
+Release 1.2 (IDCODE unchanged, ``0x1168_7001``) repairs release 1.1: a trst
+clears the clk_i crossing ends at a clk_i edge through ``oxbow_rst_join``
+(a pulse of any width), the tck_i ends wait for them, and a crossing's source
+word has no reset (sections 4, 9.1), so no flop reset by rst_ni alone samples
+a word that trst clears between edges and no crossing end sees the other's
+toggles from before a reset. The SDC times the asynchronous clear and preset
+arcs. No feature was added. The targets are those of 17.3 in both lock
+modes; the figures of 1.2 are in the repository's README, each with the make
+target that measured it, and these were rerun on the 1.2 RTL: ``make test``
+(with trst_clk_phase, trst_short_pulse, trst_tck_first and the rst_join unit
+bench), ``make coverage``, ``make formal`` (9 tasks), ``make mutants``,
+``make pnr`` at KEY mode (0 DRC; setup +0.867 / +2.620 ns, hold +0.328 /
++0.080 ns slow / fast, port paths included with minimum port delays) and
+``make gl-test`` (passed on the synthesized and the routed netlist).
+
+17.2 Release 1.1
 ----------------
 
 Release 1.1 adds the lock mode (LOCK_MODE, section 7): ``"KEY"`` (default)
@@ -1227,7 +1248,7 @@ bit per lockable SIB and the auth TDR in place of the key TDR. New ports
 KEY mode). IDCODE is unchanged (``0x1168_7001``, version field 1: the major
 release). Both modes are linted, elaborated (``make lint``, ``make elab``:
 configuration ``auth``) and tested (``make test``); the closure checks of
-release 1.0 are rerun for 1.1. Targets are those of release 1.0 (17.2) in
+release 1.0 are rerun for 1.1. Targets are those of release 1.0 (17.3) in
 both modes; the figures measured for 1.1, each with the make target that
 measured it, on the tests and seeds of ``tests/cases/oxbow_ijtag/`` (KEY: the
 default and small configurations, AUTH: configuration ``auth``):
@@ -1292,7 +1313,7 @@ the default KEY mode, as release 1.0's; oxbow_auth's own implementation
 figures are in ``doc/oxbow_auth.rst`` section 11); a formal task over the
 network in AUTH mode (section 14).
 
-17.2 Release 1.0
+17.3 Release 1.0
 ----------------
 
 Release 1.0 has every feature of this specification; IDCODE reads

@@ -1000,10 +1000,33 @@ t = FRAME_SPACING - 1, a deferred frame start; FIFO full, drop, flagged record; 
 transfer; a write at the transfer edge; spare request rise and clear; reset
 during a search.
 
-13. Release 1.0
-===============
+13. Releases
+============
 
-Release 1.0 has every feature of this specification. Its figures, measured on
+13.1 Release 1.1
+----------------
+
+Release 1.1 (ID ``0x4F58_0101``) repairs release 1.0: frames are spaced by
+FRAME_SPACING (the 21,504-cycle FRAME_CYC at the defaults) instead of
+FRAME_BUSY, for a sync and for the free-run clamp, and a frame that starts in
+the previous frame's last slot defers its frame-start edge to that slot's
+C_SLOT_DONE (4.3). No feature was added. The targets are those of 13.2; the
+figures of 1.1 are in the repository's README, each with the make target
+that measured it, and these were rerun on the 1.1 RTL: ``make test`` (with
+the new sync_spacing test: every sync 21,504 to 21,759 cycles apart starts a
+frame, free-running frames exactly every P cycles), ``make coverage`` (100 %
+of 122 line and 110 branch points, 37 test-plan points), ``make formal`` (15
+tasks, the schedule proofs with frames spaced by FRAME_SPACING), ``make
+formal-faults`` (15 of 15), ``make mutants`` (29 killed, 1 waived),
+``make pnr`` (0 DRC; setup +9.771 / +12.196 ns, hold +0.295 / +0.064 ns
+slow / fast, port paths included with minimum port delays) and ``make
+gl-test`` (passed on the synthesized and the routed netlist).
+
+13.2 Release 1.0
+----------------
+
+Release 1.0 (ID ``0x4F58_0100``) had every feature of this specification. Its
+figures, measured on
 the repository's tests with the seeds of ``tests/cases/oxbow_monitor/``, each
 with the make target that measured it (targets are the requirements'):
 

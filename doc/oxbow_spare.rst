@@ -1004,8 +1004,27 @@ output; at every edge it checks:
 * the map, per-channel states, pool, CMD_STATUS, EVENTS and ``irq_o`` as read
   over the bus, and read data of every read.
 
-16. Release 1.0
-===============
+16. Releases
+============
+
+16.1 Release 1.1
+----------------
+
+Release 1.1 (ID ``0x4F53_0101``) repairs release 1.0: ``spare_req_i`` passes
+one register before the request queue (section 4), so a reset of
+oxbow_monitor alone cannot leave a channel queued without an entry; an auto
+request is enqueued one edge later (7.5, "Done latency"; DONE_LAT_C
+unchanged). No feature was added. The targets are those of 16.2; the figures
+of 1.1 are in the repository's README, each with the make target that
+measured it, and these were rerun on the 1.1 RTL: ``make test`` (with the new
+req_tear test), ``make coverage`` (100 % of 149 line points, 98.9 % of 94
+branch points, 71 test-plan points), ``make formal`` (2 tasks), ``make
+mutants`` (30 killed), ``make pnr`` (0 DRC; setup +9.470 / +12.077 ns, hold
++0.309 / +0.063 ns slow / fast, port paths included with minimum port delays)
+and ``make gl-test`` (passed on the synthesized and the routed netlist).
+
+16.2 Release 1.0
+----------------
 
 Release 1.0 had every feature of this specification; its ID register read
 ``0x4F53_0100``. Its figures, measured on the repository's tests with the

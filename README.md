@@ -7,9 +7,9 @@ settings; the shared wrappers are in `rtl/common/`.
 
 | block | what it does | state |
 |---|---|---|
-| `oxbow_monitor` | time-shared health-monitor engine for up to 16 AFE channels: offset-voltage binary search (β, S, SM setting) and SAR-ADC delay readout in a fixed 1,344-cycle slot per channel locked to the servo sync, trims and spare requests, Avalon-MM configuration in shadow registers, one Avalon-ST record per measurement. Specification [doc/oxbow_monitor.rst](doc/oxbow_monitor.rst) | **release 1.0** |
-| `oxbow_spare` | spare-AFE isolation and bypass controller: on a spare request (oxbow_monitor's `spare_req_o`) or a host command it powers a spare, settles it on the channel's input and hands the channel's output over at a fixed phase of the servo cycle with an exact dead time, then isolates and powers down the aged front-end; restore, spare faults, pool exhaustion, sync loss. Specification [doc/oxbow_spare.rst](doc/oxbow_spare.rst) | **release 1.0** |
-| `oxbow_ijtag` | IEEE 1687 access network for the oxbow instruments: SIB network with TDR wrappers (offset instrument, delay monitors, monitor trims), lockable segments opened by a static key (LOCK_MODE "KEY", default) or by the challenge-response controller oxbow_auth with one unlock bit per segment (LOCK_MODE "AUTH"), an Avalon-MM bridge into oxbow_monitor's registers, an instrument arbiter, and an IEEE 1149.1 TAP around it; two asynchronous clocks. Specification [doc/oxbow_ijtag.rst](doc/oxbow_ijtag.rst) | **release 1.1** |
+| `oxbow_monitor` | time-shared health-monitor engine for up to 16 AFE channels: offset-voltage binary search (β, S, SM setting) and SAR-ADC delay readout in a fixed 1,344-cycle slot per channel locked to the servo sync, trims and spare requests, Avalon-MM configuration in shadow registers, one Avalon-ST record per measurement. Specification [doc/oxbow_monitor.rst](doc/oxbow_monitor.rst) | **release 1.1** |
+| `oxbow_spare` | spare-AFE isolation and bypass controller: on a spare request (oxbow_monitor's `spare_req_o`) or a host command it powers a spare, settles it on the channel's input and hands the channel's output over at a fixed phase of the servo cycle with an exact dead time, then isolates and powers down the aged front-end; restore, spare faults, pool exhaustion, sync loss. Specification [doc/oxbow_spare.rst](doc/oxbow_spare.rst) | **release 1.1** |
+| `oxbow_ijtag` | IEEE 1687 access network for the oxbow instruments: SIB network with TDR wrappers (offset instrument, delay monitors, monitor trims), lockable segments opened by a static key (LOCK_MODE "KEY", default) or by the challenge-response controller oxbow_auth with one unlock bit per segment (LOCK_MODE "AUTH"), an Avalon-MM bridge into oxbow_monitor's registers, an instrument arbiter, and an IEEE 1149.1 TAP around it; two asynchronous clocks. Specification [doc/oxbow_ijtag.rst](doc/oxbow_ijtag.rst) | **release 1.2** |
 | `oxbow_slack` | slack-delay monitor controller for the critical-path instruments of a digital core in its own clock: parallel successive-approximation sweeps of every monitor's guard band (and a linear mode) in observation windows handed over by a toggle handshake, guard watch with debounce and `slack_warn_o`, a history ring in a single-port SRAM with minima, least-squares trend and the sweeps left to an alarm code. Specification [doc/oxbow_slack.rst](doc/oxbow_slack.rst) | 0.1: all units in; lint, elab and test in CI; not released |
 | `oxbow_adc_bist` | reduced-code static linearity BIST of a SAR ADC with an incremental sigma-delta converter, for binary, split-capacitor and Vcm-based DACs: the measurement list of major carrier transitions, three-level switch drive through open, non-overlapping IADC phases with chopping, endpoint LSB and DNL through one divider, a one-code-a-cycle sweep of INL with limits, an Avalon-ST record per code and a direct code query. Specification [doc/oxbow_adc_bist.rst](doc/oxbow_adc_bist.rst) | 0.1: all units in; lint, elab and test in CI; not released |
 | `oxbow_tvmon` | temperature and supply monitor sampler: ring-oscillator counting in each oscillator's own domain with Gray counters sampled over an exact gate, a round-robin supply multiplexer broken before made, calibration polynomials on one pipelined multiplier, moving average, minima and maxima, limits with hysteresis and debounce driving `temp_crit_o` and `supply_fault_o`, a triggered log in a single-port SRAM, an Avalon-ST sample stream. Specification [doc/oxbow_tvmon.rst](doc/oxbow_tvmon.rst) | 0.1: all units in; lint, elab and test in CI; not released |
@@ -73,15 +73,22 @@ All top tests start from random initial state (`+verilator+rand+reset+2`)
 with assertions on, and a cycle watchdog fails any test that stops making
 progress.
 
-## oxbow_monitor release 1.0
+## oxbow_monitor release 1.1
 
-Release 1.0 has every feature of the specification, configurable by module
+Release 1.1 has every feature of the specification, configurable by module
 parameters (NUM_CH, DAC_BITS, SETTLE_CYC, SM_SETTINGS, TDC_TAPS, SYNC_OFS,
 FIFO_DEPTH; two instances with different configurations can sit in one
-design). The ID register reads `0x4F58_0100` (block "OX", version 1.0). All
-figures were measured on this repository's tests with the seeds of
-`tests/cases/oxbow_monitor/`; each names the make target that printed it. The
-targets are the requirements' figures.
+design). The ID register reads `0x4F58_0101` (block "OX", version 1.1). It
+repairs release 1.0, which ignored a sync 21,504 to 21,759 cycles after the
+previous frame's reference and free-ran at 21,760 cycles at the least: frames
+are now spaced by FRAME_SPACING, the 21,504-cycle frame of the requirements
+(FRAME_CYC; longer only where SYNC_OFS is as long as the slots, specification
+section 4.3), and a frame that starts in the previous frame's last slot
+defers its frame-start edge (shadow transfer, frame number, FREE_RUN) until
+that slot has pushed its records, so the slot keeps its own bank and its
+records their frame's number and flag. All figures were measured on this
+repository's tests with the seeds of `tests/cases/oxbow_monitor/`; each names
+the make target that printed it. The targets are the requirements' figures.
 
 | requirement | target | measured (make target) |
 |---|---|---|
@@ -102,24 +109,26 @@ tests at each of the small, max, min and odd configurations of
 `tests/cases/oxbow_monitor/configs.list`; it printed `oxbow_monitor: 48
 passed, 0 failed`.
 
-Release flow (outside CI), run once with the stock OpenROAD flow on IHP
-SG13G2 at the defaults, constraints `flow/oxbow_monitor/constraint.sdc` (20 ns
-clock, input and output delays of 6 ns on every port). The netlist synthesized
-from this tree is identical to the one laid out (same synthesis database
-checksum):
+Release flow (outside CI), run with the stock OpenROAD flow on IHP SG13G2 at
+the defaults on a copy of commit b6e263d (the 1.1 RTL: the netlist
+synthesized from commit f5dc2b5, after the last change to the block's RTL, is
+byte-identical), eight cores, constraints `flow/oxbow_monitor/constraint.sdc`
+(20 ns clock; port delays of 6 ns at the most and 0.09 ns at the least on
+inputs, outputs held 0.09 ns after the edge: a neighbouring flop's fastest
+clock-to-output, the SDC says why):
 
 | check | target | measured (`make pnr`, then `flow/pnr_check.sh`) |
 |---|---|---|
-| every net routed, no router DRC violation | 0 unrouted, 0 violations | 11,370 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations |
-| setup, slow and fast corners | no negative slack | worst slack +10.603 ns (slow), +12.576 ns (fast); TNS 0 |
-| hold, slow and fast corners | no negative slack | worst slack +0.332 ns (slow), +0.073 ns (fast); TNS 0 |
-| size | | 9,111 cells after synthesis (2,375 flops, 209,347 µm²); 11,294 instances after routing, 49.4 % utilization |
+| every net routed, no router DRC violation | 0 unrouted, 0 violations | 11,545 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations |
+| setup, slow and fast corners | no negative slack | worst slack +9.771 ns (slow), +12.196 ns (fast); TNS 0 |
+| hold, slow and fast corners, ports included | no negative slack | worst slack +0.295 ns (slow), +0.064 ns (fast); inputs to flops +0.629 / +0.223 ns, flops to outputs +0.944 / +0.306 ns; TNS 0; 198 hold buffers |
+| size | | 9,103 cells after synthesis (2,376 flops, 208,667 µm²); 11,466 instances after routing without fill cells, 50.1 % utilization |
 
 `make gl-test` on that run's synthesized netlist and on its routed netlist:
 `gl-test: PASSED` each time (the reset check from X in Icarus — every flop and
-input starts at X, every control output is known and 0 during reset — and
-the top tests shadow, corner_search and reset_mid_search on the netlist in
-Verilator).
+input starts at X, every control output is known and 0 during reset, 2,494
+edges, 0 errors — and the top tests shadow, corner_search and
+reset_mid_search on the netlist in Verilator).
 
 The max configuration (16, 12, 64, 4, 15, 4095, 64) was synthesized once and
 timed by OpenSTA at the slow corner before placement: 15,459 cells, worst
@@ -127,12 +136,17 @@ data path +11.61 ns (register read data). Its reset recovery paths fail there
 (−8.33 ns) because the reset net is not yet buffered; placement and routing
 were not run at that configuration.
 
-## oxbow_spare release 1.0
+## oxbow_spare release 1.1
 
-Release 1.0 has every feature of the specification, configurable by module
-parameters (NUM_CH, NUM_SPARE). The ID register reads `0x4F53_0100` (block
-"OS", version 1.0; checked by the csr test against the specification's value
-and by the gate-level reset bench on the netlist). Its csr sits on the shared
+Release 1.1 has every feature of the specification, configurable by module
+parameters (NUM_CH, NUM_SPARE). The ID register reads `0x4F53_0101` (block
+"OS", version 1.1; checked by the csr test against the specification's value
+and by the gate-level reset bench on the netlist). It repairs release 1.0,
+whose request queue used `spare_req_i` unregistered in several flops, so a
+reset of oxbow_monitor alone could leave a channel QUEUED for ever: the pin
+now passes one register (`spare_req_q`) before the queue, and a request is
+enqueued one edge later (DONE_LAT_C unchanged; from `spare_req_o`'s rise add
+2, specification section 7). Its csr sits on the shared
 Avalon-MM slave front end `rtl/common/oxbow_avmm_slave.sv` (no wait states).
 Measured on the tests of `tests/cases/oxbow_spare/` (four configurations: the
 defaults NUM_CH 16 / NUM_SPARE 2, NUM_SPARE 1, NUM_SPARE 4, NUM_CH 4), all
@@ -154,16 +168,17 @@ specification's:
 `make test` printed `oxbow_spare: 37 passed, 0 failed`.
 
 Layout (outside CI), run with the stock OpenROAD flow on IHP SG13G2 at the
-defaults on a copy of commit ec3da01 (the release RTL of the block),
-four cores, constraints `flow/oxbow_spare/constraint.sdc` (20 ns clock, 6 ns
-input and output delays on every port):
+defaults on a copy of commit 6b29f54 (the 1.1 RTL of the block), eight cores,
+constraints `flow/oxbow_spare/constraint.sdc` (20 ns clock; port delays of
+6 ns at the most and 0.09 ns at the least, outputs held 0.09 ns after the
+edge):
 
 | check | target | measured (`make pnr BLOCK=oxbow_spare`, then `flow/pnr_check.sh`) |
 |---|---|---|
-| every net routed, no router DRC violation | 0 unrouted, 0 violations | 4,684 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations |
-| setup, slow and fast corners | no negative slack | worst slack +10.220 ns (slow), +12.396 ns (fast); TNS 0 |
-| hold, slow and fast corners | no negative slack | worst slack +0.294 ns (slow), +0.064 ns (fast); TNS 0 |
-| size | | 4,385 cells after synthesis (823 flops, 79,747 µm², `synth_stat.txt`); 4,675 instances after routing without fill cells, 47.2 % utilization |
+| every net routed, no router DRC violation | 0 unrouted, 0 violations | 4,779 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations |
+| setup, slow and fast corners | no negative slack | worst slack +9.470 ns (slow), +12.077 ns (fast); TNS 0 |
+| hold, slow and fast corners, ports included | no negative slack | worst slack +0.309 ns (slow), +0.063 ns (fast); inputs to flops +0.381 / +0.133 ns, flops to outputs +0.737 / +0.207 ns; TNS 0; 78 hold buffers |
+| size | | 4,410 cells after synthesis (839 flops, 80,028 µm²); 4,772 instances after routing without fill cells, 48.2 % utilization |
 
 `make gl-test BLOCK=oxbow_spare` on that run's synthesized netlist and on its
 routed netlist: `gl-test: PASSED` each time. The reset check from X in Icarus
@@ -175,11 +190,29 @@ syncs every 400 cycles and checks its control edges against the
 specification's replace table (break at the sync + HANDOVER_OFS, make
 DEADTIME later, then isolation and power-down, the map, DONE_CNT and irq),
 and asserts reset again with the spare serving: every control back to its
-reset state at once. The top tests csr, replace_basic, reset_in_step and
-random_ops (300,095 cycles, every job kind) ran on the netlist in Verilator
-with the model checking every output at every edge.
+reset state at once (1,799 edges, 5 syncs, break at edge 556 and make at
+560, 0 errors). The top tests csr, replace_basic, reset_in_step and
+random_ops ran on the netlist in Verilator with the model checking every
+output at every edge (req_tear reads a unit inside the block and is left out
+of the netlist's build).
 
-## oxbow_ijtag release 1.1
+## oxbow_ijtag release 1.2
+
+Release 1.2 repairs release 1.1 (no new feature; IDCODE unchanged, its
+version field carries the major release). In 1.1 a trst cleared the clk_i
+ends of the crossings asynchronously while the arbiter and the Avalon-MM
+master (rst_ni alone) kept clocking, so they could sample a half-cleared
+drive word or bridge command. Now `rtl/common/oxbow_rst_join.sv` takes a
+trst_ni pulse of any width into a pending flag and clears the clk_i ends at
+the second clk_i edge after it (rst_ni still clears them at once); the flag
+also holds the tck_i ends in reset until the clk_i ends have cleared, so
+neither end of a crossing sees the other's toggles from before a reset; a
+crossing's source word (`oxbow_xfer`'s `hold_q`) has no reset, so a source
+reset never changes it under a load. oxbow_auth (LOCK_MODE "AUTH") takes the
+same wrapper for its clk_i end. The SDC now times the flops' asynchronous
+clear and preset arcs (`sta_preset_clear_arcs_enabled`), so the clear's path
+to the readers is a timed path. The rows below were measured on the 1.2 RTL
+where they say so; the rest of this section describes release 1.1.
 
 Release 1.1 adds the lock mode (parameter `LOCK_MODE` of both tops,
 specification section 7): `"KEY"` (default) is release 1.0's key_lock,
@@ -214,22 +247,22 @@ configuration `auth`, the `cfg=auth` lines):
 `make test` printed `oxbow_ijtag: 35 passed, 0 failed` (28 as in 1.0, 7 AUTH).
 
 Layout (outside CI), run with the stock OpenROAD flow on IHP SG13G2 at the
-defaults (LOCK_MODE "KEY") on a copy of commit 325b359 (the 1.1 RTL), four
-cores (`taskset -c 4-7 make pnr BLOCK=oxbow_ijtag`), constraints
-`flow/oxbow_ijtag/constraint.sdc` (tck_i and clk_i at 20 ns each, 30 % port
-delays against each port's own clock, every crossing bounded with its
-reason). Hold is repaired to 80 ps on the estimated parasitics
-(`flow/oxbow_ijtag/config.mk`); with the 50 ps repair of oxbow_monitor the
-1.0 layout before it had ended at +0.043 ns at the fast corner (the 1.0
-layout with 80 ps, on commit cc2fd8b: hold +0.329 / +0.075 ns):
+defaults (LOCK_MODE "KEY") on a copy of commit 6aac22f (the 1.2 RTL), eight
+cores, constraints `flow/oxbow_ijtag/constraint.sdc` (tck_i and clk_i at
+20 ns each; port delays of 30 % of the period at the most and 0.09 ns at the
+least against each port's own clock, TMS and TDI 0 ns after the falling TCK
+edge, outputs held 0.09 ns after the edge; every crossing bounded with its
+reason; asynchronous clear and preset arcs timed). Hold is repaired to 80 ps
+on the estimated parasitics (`flow/oxbow_ijtag/config.mk`). Two runs of this
+commit (one each in two work folders) gave the same figures:
 
 | check | target | measured (`make pnr BLOCK=oxbow_ijtag`, then `flow/pnr_check.sh`) |
 |---|---|---|
 | both clocks at 50 MHz | 20 ns each | tck_i 20 ns, clk_i 20 ns |
-| every net routed, no router DRC violation | 0 unrouted, 0 violations | 8,301 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations |
-| setup, slow and fast corners | no negative slack | worst slack +2.533 ns (slow), +3.231 ns (fast); TNS 0 |
-| hold, slow and fast corners | no negative slack | worst slack +0.332 ns (slow), +0.080 ns (fast); TNS 0 |
-| size | | 6,736 cells after synthesis (1,792 flops, 140,532 µm², `synth_stat.txt`); 7,911 instances after routing without fill cells, 50.0 % utilization |
+| every net routed, no router DRC violation | 0 unrouted, 0 violations | 9,471 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations |
+| setup, slow and fast corners | no negative slack | worst slack +0.867 ns (slow: trst_ni's assertion through the clear arcs to the TDO flop at the falling TCK edge), +2.620 ns (fast); TNS 0 |
+| hold, slow and fast corners, ports included | no negative slack | worst slack +0.328 ns (slow), +0.080 ns (fast); inputs to flops +0.543 / +0.192 ns, flops to outputs +0.722 / +0.205 ns; TNS 0; 853 hold buffers |
+| size | | 6,835 cells after synthesis (1,795 flops, 142,429 µm²); 9,090 instances after routing without fill cells, 54.4 % utilization |
 
 `make gl-test BLOCK=oxbow_ijtag` on that run's synthesized netlist and on its
 routed netlist (`GL_NETLIST=.../6_final.v`): `gl-test: PASSED` each time. The
@@ -388,10 +421,17 @@ captured bit:
 | formal | no unlock without a matched response since its configuration was loaded; lockout until por_ni; key miter | `make formal BLOCK=oxbow_auth` (outside CI): 8 tasks pass, unbounded k-induction with helper invariants at the default, min and max parameters, covers reached; `make formal-faults`: 8 of 8 caught |
 | mutants | 30 faults caught | `make mutants BLOCK=oxbow_auth` (outside CI): 29 killed, 1 waived (M23, see known issues), 0 survived |
 
-`make test` printed `oxbow_auth: 37 passed, 0 failed`.
+`make test` printed `oxbow_auth: 37 passed, 0 failed` on that RTL; on the
+current RTL (the clk_i end through `rtl/common/oxbow_rst_join.sv`, the tck_i
+end waiting for it, `oxbow_xfer`'s source word without a reset) the list has
+39 tests (short_reset_pulse added) and ran 39 passed, 0 failed
+(`tests/run_tests.sh oxbow_auth`), and `formal/run_formal.sh oxbow_auth` gave
+7 of 8: miter_cover timed out at 540 s on a loaded machine (it had passed in
+344 to 417 s); coverage, mutants and formal-faults were not rerun.
 
 Layout (outside CI) with the stock OpenROAD flow on IHP SG13G2 at the
-defaults on a copy of commit 37e6fd1 (the RTL of the current tree), four
+defaults on a copy of commit 37e6fd1 (an earlier RTL, before the reset
+changes above and before the minimum port delays of the SDC), four
 cores, constraints `flow/oxbow_auth/constraint.sdc` (tck_i and clk_i at 20 ns
 each, 30 % port delays, every crossing bounded by `set_max_delay` with its
 reason), hold repaired to 80 ps:
@@ -410,8 +450,12 @@ reason), hold repaired to 80 ps:
 the first status capture the reset state, LOAD_CONFIG, GET_CHALLENGE and a
 wrong RESPONSE with its back-off, resets inside a computation; then
 flow_open, reset_in_comp and tlr_relock on the netlist in Verilator).
-Every check a release needs has passed once; the block is not declared
-released because its closure checks have not joined CI (known issues).
+These layout and gate-level figures are of commit 37e6fd1 and were not rerun
+on the current RTL; the gate-level reset bench still expects `entropy_req_o`
+to fall at once with trst_ni and rst_ni, which now happens at the second
+clk_i edge (specification section 4). The block is not declared released:
+its closure checks have not joined CI (known issues) and its layout and
+gate-level runs predate its current RTL.
 
 ## Known issues
 
@@ -427,10 +471,16 @@ oxbow_monitor (`tests/cases/oxbow_monitor/known_fail.list` is empty):
 - **Formal: the schedule proofs rest on k-induction only** (with helper
   invariants asserted and proved alongside); the FIFO and Avalon-ST hold
   properties are also proved by abc pdr.
-- **Formal: the deep covers follow one fixed input path** (ENABLE set, a sync
-  at the start, no later reset): with free inputs the bounded search does not
-  reach the last slot's disconnect (about 1,640 steps at the small
-  configuration). The proofs keep every input free.
+- **Formal: the deep covers follow one fixed input path per task** (ENABLE
+  set, a sync after reset, no later reset; then FRAME_PERIOD 0 or a second
+  sync at t = FRAME_CYC) and check a window of a few steps: with free inputs
+  the search does not reach the roughly 1,640 steps at the small
+  configuration, and `schedule_cover_deep_small` takes about 310 s of the
+  540 s task limit, so a loaded machine may time it out. The proofs keep
+  every input free.
+- **FRAME_SPACING beyond FRAME_CYC** (SYNC_OFS >= FRAME_CYC) runs in the
+  frame_sched unit test at the configuration long_ofs (FRAME_SPACING 401) and
+  in lint and elab there; no top test and no proof configuration has it.
 - **Formal: not proved** are record contents and order, and the delay
   checker's formal form (it elaborates; a bounded run reached 278 steps
   without a failure before the first result update). Those are checked in
@@ -450,13 +500,19 @@ oxbow_monitor (`tests/cases/oxbow_monitor/known_fail.list` is empty):
   (`oxbow_afe_switch_chk`) still mirrors the design's one-line strobe
   register.
 - **Configurations beyond the defaults are tested in part.** shadow, csr,
-  recal_drift, fifo_pop_drop, filter_settings, search_noise and the three
-  register-path tests run at the defaults only. At max the reset FRAME_PERIOD
-  (25,000) is below FRAME_BUSY, so its nominal syncs all land at the
-  deadline edge; at small (two settings) NO_SOLUTION cannot be reached.
+  recal_drift, fifo_pop_drop, filter_settings, search_noise, sync_spacing at
+  max and odd, and the three register-path tests run at the defaults only.
+  At max the reset FRAME_PERIOD (25,000) is below FRAME_SPACING, so its
+  nominal syncs all land at the deadline edge and every frame start there is
+  deferred; at small (two settings) NO_SOLUTION cannot be reached.
+- **Integration rule: the Avalon-MM master and the Avalon-ST sink share
+  rst_ni** with the block (specification section 10): `avs_*` and
+  `aso_ready_i` are used unregistered by several flops, and a transfer torn
+  by the master's or the sink's own reset could not be made whole by a
+  register. oxbow_ijtag's bus master shares it; another master must too.
 - **Timing at other configurations:** only the defaults were laid out; the
   max configuration was synthesized and timed before placement only.
-- **Hold margin at the fast corner is thin (+0.073 ns)** with a hold
+- **Hold margin at the fast corner is thin (+0.064 ns)** with a hold
   uncertainty of 0.10 ns where setup uses 0.25 ns (`flow/oxbow_monitor/constraint.sdc`
   says why: jitter does not act on a same-edge hold check). `flow/oxbow_monitor/config.mk`
   sets a hold repair margin of 50 ps.
@@ -492,6 +548,17 @@ oxbow_spare (`tests/cases/oxbow_spare/known_fail.list` is empty):
 - **The top checker reads the nets between the units** (sequencer state,
   strobes, FORCE), not only the block's ports, since the strobe rule is
   defined against the sync point's reference.
+- **req_tear shows the tear, not the hang.** Zero-delay RTL gives every flop
+  one value at an edge, so a channel QUEUED for ever cannot show even on the
+  release 1.0 RTL; the edge-change checker on the request queue's input
+  (`tests/common/oxbow_edge_change_chk.sv`) is what fails there (it fired at
+  the first tear on the 1.0 RTL). req_tear reads the queue unit through the
+  hierarchy (`u_dut.u_request_queue`) and is left out of the gate-level
+  build.
+- **The input register can go metastable** when oxbow_monitor's reset falls
+  at its sampling edge; it has the rest of the cycle to resolve before the
+  queue reads it (specification section 4). The Avalon-MM master shares
+  rst_ni with the block (integration rule, section 4).
 
 oxbow_ijtag:
 
@@ -509,6 +576,22 @@ oxbow_ijtag:
   specification's "old or new value" there is not checked. Granted and
   conflict are predicted only while the engine is idle; the ownership test
   checks them explicitly with the engine running.
+- **After a trst with clk_i stopped the TDRs stay in reset until clk_i has
+  run** (the tck_i ends wait for the clk_i ends, specification section 4);
+  the TAP, the SIBs and key_lock do not wait. A trst pulse needs no minimum
+  width.
+- **The flops' asynchronous clear arcs are timed by `flow/pnr_check.sh` and
+  OpenSTA, not by the flow's own repair stages**: the SDC sets
+  `sta_preset_clear_arcs_enabled`, which the flow's written SDC between
+  stages does not carry. With the arcs timed, the tightest setup path at the
+  slow corner runs from trst_ni's assertion through the asynchronous clears
+  of the TDRs to the TDO flop at the falling edge of TCK.
+- **Integration rule: oxbow_monitor's rst_ni is this block's rst_ni**
+  (specification section 4), so `eng_*`, `mon_*` and the Avalon-MM link are
+  one reset domain and are used unregistered; a monitor snapshot (`mon_*`)
+  taken at a reset of both may mix values before and after it bit by bit.
+- **The network model reports, not predicts, a pending flag that falls in a
+  TCK edge's time step** (a race between the bench's clocks); no test hit it.
 - **A trst while a bridge command is in its crossing drops the command**; the
   bus master's count and read data survive the trst (specification
   section 10). A Test-Logic-Reset from Shift-DR with SIB_key open passes
@@ -576,6 +659,11 @@ oxbow_adc_bist, oxbow_tvmon and oxbow_auth are empty):
   give the figures); with them `.ci/run` would exceed its two-core budget
   (CI time, below). oxbow_slack's layout did not route and oxbow_tvmon's was
   not routed; neither has a gate-level test. oxbow_auth passed `make pnr` and `make gl-test` once; oxbow_adc_bist's detailed routing had not finished.
+- **The new blocks' SDCs carry the minimum port delays too** (0.09 ns in,
+  -0.09 ns out, as the released blocks'), added after their synthesis and
+  layout runs: their timing figures in the sections above were measured with
+  the earlier SDC, whose minimum equalled the maximum, and `flow/pnr_check.sh`
+  now also requires port hold figures; none of them was laid out again.
 - **Coverage is measured at the defaults only** for the new blocks: the
   coverage runner builds the default configuration.
 - **oxbow_slack**: unit benches of core_count, dly_drive and trend run in `make test`;
