@@ -62,7 +62,9 @@ One test: `make run-test BLOCK=<block> T=<name>` (every line of that name,
 at every configuration). Release flow, outside CI, one block at a time: `make
 pnr BLOCK=<block>` (stock OpenROAD flow into `build/<block>/flow`, then
 `flow/pnr_check.sh`: every clock of the SDC at its period, routing, DRC, and
-setup and hold at both corners on the extracted parasitics; `make pnr-check`
+setup and hold at both corners on the extracted parasitics, the hold of the
+port paths (inputs to flops, flops to outputs) reported on its own, and every
+port delay of the SDC with its minimum apart from its maximum; `make pnr-check`
 runs the check alone) and `make gl-test BLOCK=<block>` (`flow/gl_test.sh`:
 the reset check from X in Icarus on the PDK's cell models, then top tests on
 the netlist flattened over the Liberty cells in Verilator; `GL_NETLIST=`
@@ -94,20 +96,22 @@ the make target that printed it. The targets are the requirements' figures.
 |---|---|---|
 | offset search: β, S and SM setting bit for bit with the model, 200 µV to 70 mV, both signs, all four settings | every record equal | `make test`, search_exact: 2,080 searches, found in setting 0/1/2/3 with S = 0: 125/146/296/425, with S = 1: 156/156/349/427; 0 model mismatches, 0 errors against the ideal search. Also at the small, max, min and odd configurations: 2,082 / 2,080 / 2,080 / 2,080 searches, 0 errors |
 | search with comparator noise (σ = 0.5 LSB rms, 5-sample filter) | ≥ 99 % of 10,000 within one code, misses printed | `make test`, search_noise: 10,016 searches, 10,015 within one code (0.9999); the one miss is printed (channel 7, 54.656 mV, β 681 against 683 in setting 3) |
-| jitter-free timing over 20,000 slots, random Avalon-MM traffic, random Avalon-ST backpressure, early and missing syncs | 0 cycles of variation | `make test`, timing_soak: 20,033 slot strobes checked against their frames' reference edges, largest variation 0 cycles; 1,253 frames of which 450 free-running, 536 early syncs ignored, 104 syncs at the deadline edge; about 1.45 million random reads and 1.45 million random writes. Shortened runs at small/max/min/odd: 639/1,603/601/600 strobes, variation 0 |
+| jitter-free timing over 20,000 slots, random Avalon-MM traffic, random Avalon-ST backpressure, early and missing syncs | 0 cycles of variation | `make test`, timing_soak: 20,011 slot strobes checked against their frames' reference edges, largest variation 0 cycles; 1,251 frames of which 495 free-running, 403 early syncs ignored, 100 syncs at the deadline edge, syncs also from t = FRAME_SPACING into the previous frame's tail; about 1.40 million random reads and 1.40 million random writes. Shortened runs at small/max/min/odd: 600/1,604/612/615 strobes, variation 0 |
+| frames start on every sync 21,504 cycles or more apart; free run at the programmed period | every sync a frame, free-running frames every P | `make test`, sync_spacing: syncs 21,504, 21,505, 21,522, 21,704, 21,730, 21,731 (the last deferred and the first undeferred frame start), 21,748 and 21,759 cycles apart each start a frame with every slot strobe at its reference + SYNC_OFS + k x 1,344, no SYNC_EARLY, every record with its own frame's number and no free-running flag, a register written between two close frames acting in the frame section 4.3 gives; FRAME_PERIOD of those values and one 100 below FRAME_SPACING (clamped): free-running frames exactly every P cycles, flagged, SYNC_MISSING set; a sync at t = FRAME_SPACING - 1 flagged early (8 spacings, 9 periods, 0 errors; also at small and min) |
 | delay readout: all 256 codes agree with the model | 256 of 256 | `make test`, delay_codes: 256 of 256 distinct codes decoded, statuses and taps equal to the model, with INCOMPLETE (timeout, also with DM_TIMEOUT above its limit) and EARLY_FINISH cases. At small/min/odd all 16/4/128 codes; at max (15 taps) 2,002 distinct codes of a 2,048-code random sample of seed 3909 plus zero, all ones and every thermometer code |
 | recalibration: drift walks the trim to its limit, spare_req_o in the predicted frame | same frame | `make test`, recal_drift: channel 2 rose in frame 18 (predicted 18), channel 9 in frame 22 (predicted 22); 60 trim updates equal to the model |
 | results from a throttled sink match the model in order, drop flag after every drop | every record | `make test`, results_throttled: 320 pushes, 218 accepted, 102 dropped, 4 flagged records, DROP_CNT 102, 0 mismatches (small: 60 pushes, 27 drops; max: 352 pushes, 98 drops); fifo_pop_drop: a push into a full FIFO at the edge of an acceptance is dropped, DROP_CNT 31 as predicted |
 | corner cases | statuses of the specification, slot length unchanged | `make test`, corner_search: under the floor (100, 5, −5 µV), full code of setting 0 (±10.235 mV), beyond the last setting (±82 mV: STUCK_HIGH/LOW), no solution in any setting (NO_SOLUTION), comparator stuck high and stuck low; reset_mid_search: reset in a search and in the report phase, outputs safe during reset, numbering restarts at frame 1 |
 | shadow registers, CSR | rules of the specification | `make test`, shadow, csr, ctrl_lane0_off (CTRL with byte lane 0 off), trim_pending_transfer (TRIM[k] written at a transfer edge while pending), reset_bank_free_run (the active bank's reset values in the first free-running frames) |
-| coverage | ≥ 90 % of RTL lines and branches, every cover point hit | `make coverage`: 100.0 % lines (120 of 120 points), 100.0 % branches (110 of 110 points), no exclusion, all 33 test-plan cover points hit |
-| formal | slot length constant, no two channels connected | `make formal`: 13 tasks pass: schedule (constant slot length and frame schedule, one channel connected with a 32-edge gap, 25 properties), FIFO bounds and Avalon-ST hold, each proved unbounded at the default and the small configuration; reachability covers at the small configuration: slot 0 connect after a sync, the last slot's disconnect, a free-running frame start, a FIFO drop |
+| coverage | ≥ 90 % of RTL lines and branches, every cover point hit | `make coverage`: 100.0 % lines (122 of 122 points), 100.0 % branches (110 of 110 points), no exclusion, all 37 test-plan cover points hit (over 53 coverage points) |
+| formal | slot length constant, no two channels connected | `make formal`: 15 tasks pass: schedule (constant slot length and frame schedule with frames spaced by FRAME_SPACING and the deferred frame start, one channel connected with a 32-edge gap, 25 properties), FIFO bounds and Avalon-ST hold, each proved unbounded at the default and the small configuration; reachability covers at the small configuration: slot 0 connect after a sync, the last slot's disconnect, a free-running frame from t = FRAME_CYC and its deferred frame start, the frame start of a sync sampled at t = FRAME_CYC, the next frame's slot 0 at the previous frame's t = FRAME_BUSY, a FIFO drop; `make formal-faults`: 15 of 15 caught |
 | mutants | 30 one-line faults, every one caught | `make mutants`: 29 killed, 1 waived (M29, see known issues), 0 survived; every fault drawn across the seven units (15 control, 15 datapath) and caught by a top-level test |
 
-`make test` runs 9 unit tests and 15 top tests at the defaults and 6 top
-tests at each of the small, max, min and odd configurations of
-`tests/cases/oxbow_monitor/configs.list`; it printed `oxbow_monitor: 48
-passed, 0 failed`.
+`make test` runs 9 unit tests and 16 top tests at the defaults, 7 top tests
+at each of the small and min configurations and 6 at max and odd of
+`tests/cases/oxbow_monitor/configs.list`, and one frame_sched unit test at
+long_ofs; it printed `oxbow_monitor: 52 passed, 0 failed` (`bash .ci/run` on a
+clean clone of bd2a037).
 
 Release flow (outside CI), run with the stock OpenROAD flow on IHP SG13G2 at
 the defaults on a copy of commit b6e263d (the 1.1 RTL: the netlist
@@ -159,13 +163,14 @@ specification's:
 | output dead time exactly DEADTIME | every time | `make test`, handover_soak: every one of 2,000 dead windows equal to its DEADTIME (1 to 16 cycles) |
 | request with a free spare to done | ≤ WARMUP + SETTLE + one sync period + DEADTIME + 5 | `make test`, done_latency: W 40, S 24, D 6, P 250: 76 to 325 cycles, the specification's bound 76..325 |
 | electrical rules at every cycle | no contention, no floating node beyond the dead time, no unpowered or unsettled spare connected, power-down after isolation | every top test: the model's rule checker, 0 violations |
-| error cases | specification section 12 | `make test`: no_spare, spare_fault, sync_missing (forced switchover at the predicted edge 8,541), cmd_error, reset_in_step (every step), random_ops (300,000 cycles, every job kind and dispatch rank) |
+| error cases | specification section 12 | `make test`: no_spare, spare_fault, sync_missing (forced switchover at the predicted edge), cmd_error, reset_in_step (every step), random_ops (every job kind and dispatch rank); req_tear (release 1.1): `spare_req_i` cleared between edges at swept phases and by a reset of oxbow_monitor alone, the queue's input changes only at clk_i edges (the edge-change checker fired on the 1.0 RTL), queue and wait set as the model, the channel served afterwards |
 | with oxbow_monitor | handover at the predicted strobe | `make test`, with_monitor: a drifting offset raised `spare_req_o` in frame 7 (predicted 7), switchover at sync + HANDOVER_OFS |
-| coverage | ≥ 90 % lines and branches | `make coverage`: 100.0 % lines (148 of 148), 98.9 % branches (91 of 92), 71 test-plan cover points hit (the front end's lines and branches counted with the block's) |
+| coverage | ≥ 90 % lines and branches | `make coverage`: 100.0 % lines (149 of 149), 98.9 % branches (93 of 94), 71 test-plan cover points hit (the front end's lines and branches counted with the block's) |
 | formal | the four rules | `make formal`: 2 tasks pass: the four rules and the queue and map properties (41) proved unbounded by k-induction at NUM_CH 4, NUM_SPARE 2; 4 reachability covers reached (a replace, a restore, a move after a spare fault, a forced handover) |
 | mutants | 30 faults caught | `make mutants`: 30 killed, 0 survived, 0 waived (15 control, 15 datapath, drawn across the six units; the eight csr rows whose lines went with the move to the front end redrawn on the new lines, as the table's header says) |
 
-`make test` printed `oxbow_spare: 37 passed, 0 failed`.
+`make test` printed `oxbow_spare: 39 passed, 0 failed` (req_tear at the
+defaults and ch4 added; `bash .ci/run` on a clean clone of bd2a037).
 
 Layout (outside CI), run with the stock OpenROAD flow on IHP SG13G2 at the
 defaults on a copy of commit 6b29f54 (the 1.1 RTL of the block), eight cores,
@@ -240,11 +245,15 @@ configuration `auth`, the `cfg=auth` lines):
 | offset search run through ofs_tdr scans | ≥ 50 offsets equal to the plant model | `make test`, ofs_search: 60 of 60 in KEY and in AUTH (after an AUTH unlock) |
 | delay codes through dly_tdr | 256 codes | `make test`, dly_codes: 256 of 256 in KEY and AUTH |
 | key, lockout, locked segments, ownership, resets | specification sections 7, 11 and the error table | `make test`, key_lock, locked_scan, ownership, tck_stop, resets, reset_tck_stopped, tap_states (32 of 32 TAP transitions), idcode_bypass, tdr_values (KEY), auth_unlock (AUTH) |
-| coverage | ≥ 90 % lines and branches | `make coverage`: 100.0 % lines (85 of 85), 100.0 % branches (136 of 136), 57 test-plan cover points hit; AUTH runs (auth_unlock, sib_random through `tests/oxbow_ijtag/unit/top_auth`) merged in, their 5 checker covers hit |
-| formal | as 1.0 | `make formal`: 9 tasks pass (KEY mode; no task for AUTH, see known issues); `make formal-faults`: 9 of 9 caught |
-| mutants | 30 faults caught | `make mutants`: 30 killed, 0 survived, 0 waived (831 s on 2 jobs) |
+| a trst at any phase of clk_i leaves the bus and the macro drive whole (release 1.2) | before or reset values only; no replay; no crossing end reset alone | `make test`, trst_clk_phase: trst_ni at 0.5 ns steps over clk_i and around a bridge WRITE's load edge, the drive words clear at the second clk_i edge, every bus transfer a whole command or none, the crossed words change only at clk_i edges (`tests/common/oxbow_edge_change_chk.sv`; it fired on the 1.1 RTL); trst_short_pulse: pulses of 0.2 to 45 ns, with clk_i stopped, back to back, no command replayed or torn; trst_tck_first: the tck_i ends wait for the clk_i ends, no stale response; in KEY and AUTH |
+| coverage | ≥ 90 % lines and branches | `make coverage`: 100.0 % lines (88 of 88), 100.0 % branches (140 of 140), 57 test-plan cover points hit; AUTH runs (auth_unlock, sib_random through `tests/oxbow_ijtag/unit/top_auth`) merged in, their 5 checker covers hit |
+| formal | as 1.0 | `make formal`: 9 tasks pass on the 1.2 RTL (KEY mode; no task for AUTH, see known issues; the harnesses cover the arbiter and key lock, not the network's resets); `make formal-faults`: 9 of 9 caught (run at 204d747, whose arbiter and key lock are those of 1.2) |
+| mutants | 30 faults caught | `make mutants`: 30 killed, 0 survived, 0 waived (1,265 s on 2 jobs, on the 1.2 RTL) |
 
-`make test` printed `oxbow_ijtag: 35 passed, 0 failed` (28 as in 1.0, 7 AUTH).
+`make test` printed `oxbow_ijtag: 43 passed, 0 failed` (`bash .ci/run` on a
+clean clone of bd2a037, the 1.2 RTL: 38 top runs, 10 of them in AUTH, with
+trst_clk_phase, trst_short_pulse and trst_tck_first in both modes; 5 unit
+runs, the rst_join bench among them).
 
 Layout (outside CI), run with the stock OpenROAD flow on IHP SG13G2 at the
 defaults (LOCK_MODE "KEY") on a copy of commit 6aac22f (the 1.2 RTL), eight
@@ -717,28 +726,20 @@ oxbow_adc_bist, oxbow_tvmon and oxbow_auth are empty):
   specification gives the shift register no reset value a scan could show,
   so no test can take an expected value for it.
 
-- **CI time: the two-core target of 90 minutes is not met.** A run of
-  `bash .ci/run` on a clean clone of commit ad8ff2a (all seven blocks, the
-  closure checks of the three released ones) with an empty HOME, restricted
-  to two cores (`taskset -c 0,1`) while other work shared the machine, was
-  stopped after 60.5 minutes still in `make test`: lint and elab took about
-  one minute, then 30 of the 45 benches were built and 151 tests run. The
-  closure checks of oxbow_monitor, oxbow_spare and oxbow_ijtag were still to
-  come (their mutant runs alone took 6 to 14 minutes each on two jobs). Two
-  changes were made for two cores (one job pool for all blocks' builds and
-  tests, the closure checks sharing the cores; Verilator's runtime objects
-  compiled once and oxbow_ram_1p's array read by Yosys as a memory, which
-  took the elab of the largest configurations from minutes to seconds); the
-  largest remaining cost is the oxbow_slack top bench, whose test tasks
-  Verilator inlines into one 110,000-line coroutine that takes about eight
-  minutes of compile per configuration (four configurations), and the new
-  blocks' configuration builds. The new blocks' closure checks (about 10
-  minutes each on two cores) are therefore not in CI. The eight-core target of 30 minutes is not shown either: `bash .ci/run` on
-  a clean clone of commit 43a90ee with an empty HOME, pinned to six cores for
-  its first 17 minutes (a layout ran on four of them) and then on all eight
-  shared with other work, took 32.5 minutes to the end of `make test` (272
-  passed, 0 failed) and exited 0 after 45.5 minutes (2,731 s) in all. A quiet eight-core machine was not
-  measured.
+- **CI time: the eight-core target of 30 minutes is not met, and the
+  two-core target of 90 minutes not shown.** `bash .ci/run` on a clean clone
+  of bd2a037 with an empty HOME and CI=true, on eight cores with little else
+  running, exited 0 after 4,793 s (80 minutes): lint and elab about one
+  minute, `make test` (294 passed, 0 failed, across the seven blocks) about
+  48 minutes, then the closure checks of oxbow_monitor, oxbow_spare and
+  oxbow_ijtag three at a time (oxbow_ijtag's mutants alone 1,265 s on two
+  jobs). Earlier, a two-core run (`taskset -c 0,1`) of ad8ff2a beside other
+  work was stopped after 60.5 minutes still in `make test`. The largest costs
+  are the oxbow_slack top bench, whose test tasks Verilator inlines into one
+  110,000-line coroutine (about eight minutes of compile per configuration,
+  four configurations), the new blocks' configuration builds and the
+  released blocks' mutant runs; the new blocks' closure checks (about 10
+  minutes each on two cores) are therefore not in CI.
 - **Disk.** A CI run left 8.0 GB under `build/` (seven blocks; each mutant's
   copy is removed after its verdict; a bench build with its precompiled
   headers is about 180 MB).
