@@ -100,7 +100,7 @@ the make target that printed it. The targets are the requirements' figures.
 | frames start on every sync 21,504 cycles or more apart; free run at the programmed period | every sync a frame, free-running frames every P | `make test`, sync_spacing: syncs 21,504, 21,505, 21,522, 21,704, 21,730, 21,731 (the last deferred and the first undeferred frame start), 21,748 and 21,759 cycles apart each start a frame with every slot strobe at its reference + SYNC_OFS + k x 1,344, no SYNC_EARLY, every record with its own frame's number and no free-running flag, a register written between two close frames acting in the frame section 4.3 gives; FRAME_PERIOD of those values and one 100 below FRAME_SPACING (clamped): free-running frames exactly every P cycles, flagged, SYNC_MISSING set; a sync at t = FRAME_SPACING - 1 flagged early (8 spacings, 9 periods, 0 errors; also at small and min) |
 | delay readout: all 256 codes agree with the model | 256 of 256 | `make test`, delay_codes: 256 of 256 distinct codes decoded, statuses and taps equal to the model, with INCOMPLETE (timeout, also with DM_TIMEOUT above its limit) and EARLY_FINISH cases. At small/min/odd all 16/4/128 codes; at max (15 taps) 2,002 distinct codes of a 2,048-code random sample of seed 3909 plus zero, all ones and every thermometer code |
 | recalibration: drift walks the trim to its limit, spare_req_o in the predicted frame | same frame | `make test`, recal_drift: channel 2 rose in frame 18 (predicted 18), channel 9 in frame 22 (predicted 22); 60 trim updates equal to the model |
-| results from a throttled sink match the model in order, drop flag after every drop | every record | `make test`, results_throttled: 320 pushes, 218 accepted, 102 dropped, 4 flagged records, DROP_CNT 102, 0 mismatches (small: 60 pushes, 27 drops; max: 352 pushes, 98 drops); fifo_pop_drop: a push into a full FIFO at the edge of an acceptance is dropped, DROP_CNT 31 as predicted |
+| results from a throttled sink match the model in order, drop flag after every drop | every record | `make test`, results_throttled: 320 pushes, 218 accepted, 102 dropped, 4 flagged records, DROP_CNT 102, 0 mismatches (small: 60 pushes, 27 drops; max: 384 pushes, 122 drops; min: 26 pushes, 7 drops; odd: 100 pushes, 32 drops); fifo_pop_drop: a push into a full FIFO at the edge of an acceptance is dropped, DROP_CNT 31 as predicted |
 | corner cases | statuses of the specification, slot length unchanged | `make test`, corner_search: under the floor (100, 5, −5 µV), full code of setting 0 (±10.235 mV), beyond the last setting (±82 mV: STUCK_HIGH/LOW), no solution in any setting (NO_SOLUTION), comparator stuck high and stuck low; reset_mid_search: reset in a search and in the report phase, outputs safe during reset, numbering restarts at frame 1 |
 | shadow registers, CSR | rules of the specification | `make test`, shadow, csr, ctrl_lane0_off (CTRL with byte lane 0 off), trim_pending_transfer (TRIM[k] written at a transfer edge while pending), reset_bank_free_run (the active bank's reset values in the first free-running frames) |
 | coverage | ≥ 90 % of RTL lines and branches, every cover point hit | `make coverage`: 100.0 % lines (122 of 122 points), 100.0 % branches (110 of 110 points), no exclusion, all 37 test-plan cover points hit (over 53 coverage points) |
@@ -216,8 +216,9 @@ crossing's source word (`oxbow_xfer`'s `hold_q`) has no reset, so a source
 reset never changes it under a load. oxbow_auth (LOCK_MODE "AUTH") takes the
 same wrapper for its clk_i end. The SDC now times the flops' asynchronous
 clear and preset arcs (`sta_preset_clear_arcs_enabled`), so the clear's path
-to the readers is a timed path. The rows below were measured on the 1.2 RTL
-where they say so; the rest of this section describes release 1.1.
+to the readers is a timed path. The figures below were measured on the 1.2
+RTL (`bash .ci/run` on a clean clone of bd2a037, and the layout of 6aac22f);
+the lock mode they name is release 1.1's, unchanged.
 
 Release 1.1 adds the lock mode (parameter `LOCK_MODE` of both tops,
 specification section 7): `"KEY"` (default) is release 1.0's key_lock,
@@ -238,7 +239,7 @@ configuration `auth`, the `cfg=auth` lines):
 | requirement | target | measured (make target) |
 |---|---|---|
 | IJTAG_ACCESS path with every SIB closed | 4 bits | `make test`, sib_random: 4 by marker flush in both modes; all open 753 (KEY), 757 (AUTH) |
-| random SIB open/close scans, path lengths by flush patterns | ≥ 1,000 | `make test`, sib_random: 1,000 scans per run; KEY 1,024 and 1,015 lengths checked (84 and 77 distinct), AUTH 1,133 (87 distinct, 22 unlocks through the TAP, 15 LOCKs, 8 trst) |
+| random SIB open/close scans, path lengths by flush patterns | ≥ 1,000 | `make test`, sib_random: 1,000 scans per run; KEY 1,012 and 1,030 lengths checked (81 and 79 distinct), small 1,033 (48 distinct), AUTH 1,132 (91 distinct) |
 | AUTH: exactly the configured segments open | specification section 7.2 | `make test`, auth_unlock: 8 of 8 masks of the three segments opened exactly, the others captured 0; relock by LOCK (4) and Test-Logic-Reset (5); a wrong response and a response for another configuration opened nothing; credentials from the PRESENT-128 reference of `tests/oxbow_auth/model` |
 | bridge transaction after its Update-DR | ≤ 12 clk_i cycles + the slave's latency | `make test`, bridge_slave: worst 4.12 cycles + the slave's waitrequest and read latency over 270 transactions, in KEY and AUTH; bridge_monitor (KEY): 107 accesses, worst 5.69 cycles |
 | no lost or torn update at clock ratios 1/10 to 3 | 0 | `make test`, clock_ratio: 12 ratios, 0 torn words, in KEY and AUTH |
