@@ -643,8 +643,9 @@ oxbow_ijtag:
 All three released blocks:
 
 - **Every formal task fails on one planted fault** (`make formal-faults`,
-  `formal/<block>/faults.tsv`, run outside CI): oxbow_monitor 13 of 13,
-  oxbow_spare 2 of 2, oxbow_ijtag 9 of 9 caught (the table names each fault
+  `formal/<block>/faults.tsv`, run outside CI): oxbow_monitor 15 of 15 (on
+  the 1.1 frame scheduler), oxbow_spare 2 of 2 (release 1.0, not rerun),
+  oxbow_ijtag 9 of 9 (at 204d747) caught (the table names each fault
   and the assertion that failed).
 - **k-induction base cases are shallow**: the depth-2 tasks check only the
   reset state in their base case (depth 4 for the schedule and spare), so a
