@@ -602,9 +602,10 @@ oxbow_ijtag:
   taken at a reset of both may mix values before and after it bit by bit.
 - **The network model reports, not predicts, a pending flag that falls in a
   TCK edge's time step** (a race between the bench's clocks); no test hit it.
-- **A trst while a bridge command is in its crossing drops the command**; the
-  bus master's count and read data survive the trst (specification
-  section 10). A Test-Logic-Reset from Shift-DR with SIB_key open passes
+- **A trst while a bridge command is in its crossing drops it, or runs it
+  whole if it loads in clk_i before the clear** (specification section 4);
+  its response is dropped either way. The bus master's count and read data
+  survive the trst (section 10). A Test-Logic-Reset from Shift-DR with SIB_key open passes
   Update-DR and counts a key mismatch, as specified.
 - **Unit benches exist for the TAP and the crossing only**; the SIBs, key
   lock, bridge and arbiter are tested at the top level.
