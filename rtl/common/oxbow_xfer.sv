@@ -62,7 +62,13 @@ module oxbow_xfer #(
   );
 
   assign busy        = (req_q != ack_sync);
-  assign launch      = !busy && (src_send_i || held_q);
+  // No launch while the source end is in reset: its request toggle is held
+  // at 0 there, so a word taken then would be one that no toggle carries, and
+  // would overwrite the word of a toggle still on its way, which the
+  // destination may yet load before its own reset clears it (a source that
+  // sends at every edge of its reset, as a TDR in Test-Logic-Reset does).
+  // src_rst_ni is a synchronized reset: its release is timed to this clock.
+  assign launch      = src_rst_ni && !busy && (src_send_i || held_q);
   assign ack_changed = (ack_sync != ack_seen_q);
 
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
@@ -90,10 +96,11 @@ module oxbow_xfer #(
     end
   end
 
-  // The word has no reset: a source reset (asynchronous, in the source's
-  // clock) must not change it under a load in progress, which the
-  // destination's own reset may clear only at a later edge. No load takes it
-  // before a launch has written it (both toggles reset to 0).
+  // The word has no reset and loads only at a launch, which toggles the
+  // request: a source reset (asynchronous, in the source's clock) must not
+  // change it under a load in progress, which the destination's own reset
+  // may clear only at a later edge. No load takes it before a launch has
+  // written it (both toggles reset to 0).
   always_ff @(posedge src_clk_i) begin
     hold_q <= launch ? src_data_i : hold_q;
   end
@@ -170,6 +177,8 @@ module oxbow_xfer #(
   assign dst_data_o  = dst_data_q;
 
   `OXB_ASSERT_STABLE(a_src_hold_while_busy, busy, hold_q, src_clk_i, src_rst_ni)
+  // Checked in reset too: the word of the last toggle is frozen there
+  `OXB_ASSERT_NEXT(a_src_hold_in_reset, !src_rst_ni, $stable(hold_q), src_clk_i, 1'b1)
   // A held send never outlives an edge with busy low: it launches there
   `OXB_ASSERT_NEXT(a_held_only_busy, !busy, !held_q, src_clk_i, src_rst_ni)
   `OXB_ASSERT_NEXT(a_dst_load_on_toggle, !((req_sync != seen_q) && dst_ready_i), $stable
