@@ -429,6 +429,10 @@ delivered after TCK resumes. A held LOCK's word is the constant
 every edge at which the C fields differ from the last launched value and the
 crossing is not busy, taking the C fields of that edge; both ends and the
 last launched value reset to the reset snapshot (VERSION = 0x1, the rest 0).
+No snapshot is launched while the clk_i end is in reset: ``oxbow_xfer``
+launches nothing with its source end in reset, so its source word changes
+only with a request toggle (``doc/oxbow_ijtag.rst`` section 9.1); the same
+holds for the command crossing's tck_i end.
 So the tck_i copy follows the clk_i state within a few edges of both clocks
 and every delivered snapshot is a value the clk_i side really held. One
 snapshot, counted as in 7.1: launched at clk_i edge L (the C fields sampled at

@@ -316,7 +316,10 @@ TAP, the SIBs and key_lock do not wait). The arbiter and the bus master are rese
 rst_ni alone and keep clocking through a trst, so they sample each crossed
 word before or after the clear, never half cleared, and a trst never cuts an
 Avalon-MM transaction in half (section 10.4). A crossing's source word has no
-reset, so a source reset never changes it under a load (9.1).
+reset and does not change while its source end is in reset, so a source reset
+never changes it under a load (9.1): a word whose toggle left before a trst
+and that loads at a clk_i edge before the clear is the word the toggle
+carried, and a toggle not taken before the clear loads nothing.
 
 Integration: oxbow_monitor's ``rst_ni`` is
 this block's ``rst_ni``, so ``eng_*``, ``mon_*`` and the Avalon-MM link are
@@ -746,8 +749,12 @@ Fields 57..97 are the last response, 0 after reset.
 
 Parameters WIDTH, RSP_W, RST_VAL (destination reset value), ACK_ON_DONE.
 Both ends are reset by trst_ni or rst_ni, each through its domain's reset
-(section 4). The source's word (``hold``) has no reset: a source reset never
-changes it under a load, and no load takes it before a launch. The toggles
+(section 4). The source's word (``hold``) has no reset and changes only at a
+launch, which toggles the request; there is no launch while the source end is
+in reset (its request toggle is held at 0 there, so a word taken then would be
+carried by no toggle and would replace the word of a toggle still on its way).
+So a source reset never changes the word under a load, and no load takes it
+before a launch. The toggles
 pass through ``oxbow_sync_cell`` (two
 flops); the data words never pass a synchronizer: they are held stable from
 before their toggle leaves until after it is seen.
@@ -756,7 +763,7 @@ Source, at each source edge (values before the edge; ``ack_s`` = ack toggle
 through the source's sync cell)::
 
   busy   = (req != ack_s)                   src_busy_o
-  launch = !busy && (src_send_i || held)
+  launch = src_rst_ni && !busy && (src_send_i || held)
   launch:            hold <= src_data_i; req <= !req; held <= 0
   src_send_i & busy: held <= 1               src_held_o = held
   ack_s changed:     src_rsp_o <= destination's response register;
@@ -829,6 +836,8 @@ section 7), on the same ``oxbow_xfer``; their latencies are stated there.
 X1 and X3 send at every edge while ``scan_reset_i`` is high, so a
 Test-Logic-Reset brings the clk_i side to the reset values (ownership
 release) within one handshake after it; the repeated sends are coalesced.
+While xrst_tck_n holds the source ends in reset (a trst) they launch nothing
+(9.1); xrst_clk_n clears the clk_i ends.
 X1/X3 destinations reset to 0 with xrst_clk_n, so trst_ni clears the
 network's drive in clk_i at the edge after the first clk_i edge that
 samples it low (section 4), rst_ni at once.
@@ -1054,7 +1063,8 @@ tdr          update stage changes only at upd_o, scan reset or reset;
              at most one of capture/shift/update
 key_lock     fail_cnt <= MAX_FAIL; unlocked rises only at an Update-DR with
              a match outside lockout; no unlock while lockout
-xfer         source data held while busy; destination loads only on a
+xfer         source data held while busy and while the source end is in
+             reset (checked in reset too); destination loads only on a
              toggle change; no load while outstanding; dst_done_i only while
              outstanding (ACK_ON_DONE); a held send never outlives an edge
              with busy low (it launches there)
