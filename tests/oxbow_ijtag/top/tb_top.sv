@@ -486,10 +486,12 @@ module tb_top #(
 
   // xrst_tck_n of both networks against the model (section 4) 1 ps after
   // every TCK rising edge, from the first trst_ni fall on (the pending flag
-  // and both synchronizers known from there); it may rise only at a TCK edge
+  // and both synchronizers known from there); it may rise only at a TCK edge.
+  // RTL only: the flat gate-level netlist has no u_net hierarchy.
   bit xtck_chk = 0;
   int xtck_err = 0;
   realtime t_tck_rise = -1;
+`ifndef OXBOW_GL_NETLIST
   always @(posedge tck) begin
     t_tck_rise = $realtime;
     #(1ps);
@@ -510,6 +512,7 @@ module tb_top #(
     if (xtck_chk && $realtime != t_tck_rise)
       err($sformatf("xrst_tck_n rose at %0t, not at a TCK edge", $realtime));
   end
+`endif
 
   // Plant: comparator from the macro drive, delay monitors from dm_en_o
   int dm_cyc[16];
