@@ -5,9 +5,9 @@ oxbow-ijtag block specification
 :Block: ``oxbow_ijtag`` (TAP top) and ``oxbow_ijtag_net`` (network top)
 :Clocks: ``tck_i`` and ``clk_i``, 50 MHz each, asynchronous, IHP SG13G2
 :Companion of: oxbow-monitor (``doc/oxbow_monitor.rst``)
-:Version: release 1.2 (IDCODE version field 1, ``0x1168_7001``): release 1.1 (1.0 and the
-           lock mode, section 7) with the crossing resets repaired (section 4);
-           measured figures in section 17
+:Version: release 1.3 (IDCODE version field 1, ``0x1168_7001``): release 1.1 (1.0 and the
+           lock mode, section 7) with the crossing resets repaired (sections 4
+           and 9.1); measured figures in section 17
 
 .. contents::
    :depth: 2
@@ -870,7 +870,8 @@ rather than declaring asynchronous clock groups, which OpenSTA would let
 override the bound. Each crossing is safe without a phase relation because:
 the first sync-cell flop of every toggle (X1..X5) and level (L1, L2) is the
 only flop that samples the other domain's toggle; the X data words are stable
-for at least two destination cycles before the load; the L3 code is stable
+for at least two destination cycles before the load, through a source reset
+too (9.1); the L3 code is stable
 while the synchronized finish is high; key_i is static; the reset inputs enter
 only ``oxbow_rst_sync``. The data paths of X1..X5 stay below one destination
 period (the max-delay bound above). In AUTH mode A1, A2 and the entropy
@@ -1230,7 +1231,25 @@ the bound before the next command and before opening a segment.
 17. Releases
 ============
 
-17.1 Release 1.2
+17.1 Release 1.3
+----------------
+
+Release 1.3 (IDCODE unchanged, ``0x1168_7001``) repairs release 1.2: a
+crossing's source end launches nothing while it is in reset (section 9.1), so
+the word of a toggle that left before a trst is still the word the clk_i end
+loads at an edge before the clear. In 1.2 X1 and X3, which send at every TCK
+edge of Test-Logic-Reset, rewrote it there, so the clk_i end could load a word
+no toggle carried (the reset word in simulation, a mix of two words in
+silicon) and drive it for a cycle. No feature was added. The targets are those
+of 17.4 in both lock modes; the figures of 1.3 are in the repository's README,
+each with the make target that measured it, and these were rerun on the 1.3
+RTL: ``make test`` (with trst_upd_inflight and the xfer unit bench's source
+reset case), ``make coverage``, ``make formal`` (9 tasks), ``make mutants``,
+``make pnr`` at KEY mode (0 DRC; setup +0.964 / +2.663 ns, hold +0.325 /
++0.077 ns slow / fast, port paths included) and ``make gl-test`` (passed on
+the synthesized and the routed netlist).
+
+17.2 Release 1.2
 ----------------
 
 Release 1.2 (IDCODE unchanged, ``0x1168_7001``) repairs release 1.1: a trst
@@ -1239,16 +1258,15 @@ clears the clk_i crossing ends at a clk_i edge through ``oxbow_rst_join``
 word has no reset (sections 4, 9.1), so no flop reset by rst_ni alone samples
 a word that trst clears between edges and no crossing end sees the other's
 toggles from before a reset. The SDC times the asynchronous clear and preset
-arcs. No feature was added. The targets are those of 17.3 in both lock
-modes; the figures of 1.2 are in the repository's README, each with the make
-target that measured it, and these were rerun on the 1.2 RTL: ``make test``
+arcs. No feature was added. The targets are those of 17.4 in both lock
+modes; these were rerun on the 1.2 RTL: ``make test``
 (with trst_clk_phase, trst_short_pulse, trst_tck_first and the rst_join unit
 bench), ``make coverage``, ``make formal`` (9 tasks), ``make mutants``,
 ``make pnr`` at KEY mode (0 DRC; setup +0.867 / +2.620 ns, hold +0.328 /
 +0.080 ns slow / fast, port paths included with minimum port delays) and
 ``make gl-test`` (passed on the synthesized and the routed netlist).
 
-17.2 Release 1.1
+17.3 Release 1.1
 ----------------
 
 Release 1.1 adds the lock mode (LOCK_MODE, section 7): ``"KEY"`` (default)
@@ -1258,7 +1276,7 @@ bit per lockable SIB and the auth TDR in place of the key TDR. New ports
 KEY mode). IDCODE is unchanged (``0x1168_7001``, version field 1: the major
 release). Both modes are linted, elaborated (``make lint``, ``make elab``:
 configuration ``auth``) and tested (``make test``); the closure checks of
-release 1.0 are rerun for 1.1. Targets are those of release 1.0 (17.3) in
+release 1.0 are rerun for 1.1. Targets are those of release 1.0 (17.4) in
 both modes; the figures measured for 1.1, each with the make target that
 measured it, on the tests and seeds of ``tests/cases/oxbow_ijtag/`` (KEY: the
 default and small configurations, AUTH: configuration ``auth``):
@@ -1323,7 +1341,7 @@ the default KEY mode, as release 1.0's; oxbow_auth's own implementation
 figures are in ``doc/oxbow_auth.rst`` section 11); a formal task over the
 network in AUTH mode (section 14).
 
-17.3 Release 1.0
+17.4 Release 1.0
 ----------------
 
 Release 1.0 has every feature of this specification; IDCODE reads
