@@ -16,14 +16,23 @@ module oxbow_ijtag_xfer_hold_chk #(
   realtime edge_t[2];  // the last two destination edges, [0] newest
   int seen_edges;
   int checked_loads;
+  int hold_changes;
 
   initial begin
     hold_t = 0;
     seen_edges = 0;
     checked_loads = 0;
+    hold_changes = 0;
   end
 
-  always @(hold_i) hold_t = $realtime;
+  // Not a lone "hold_t = $realtime": Verilator 5.052 makes an event control
+  // whose body reads no signal into combinational logic that never runs
+  // again, so hold_t stayed 0 and no load was ever flagged. The count keeps
+  // it a process of its own.
+  always @(hold_i) begin
+    hold_t = $realtime;
+    hold_changes++;
+  end
 
   always @(posedge dst_clk_i) begin
     if (dst_rst_ni === 1'b1 && load_i === 1'b1 && seen_edges >= 2) begin
