@@ -97,7 +97,14 @@ Written from `doc/oxbow_ijtag.rst` (and, for the monitor tests,
   with rst_ni; `+same_step` adds trst_ni changes in an edge's own time step
   (both process orders), where the model allows either outcome.
 - `unit/tap`, `unit/xfer`: unit benches of the TAP and of the toggle crossing
-  (`rtl/common/oxbow_xfer.sv`).
+  (`rtl/common/oxbow_xfer.sv`). `unit/xfer` also resets the source end with
+  a toggle in flight while `src_send_i` stays high with new data at every
+  source edge, the destination reset at the second destination edge after
+  the fall and both released in the order of section 4 (falls from 0.1 ns
+  to four destination periods after the launch at 0.25 ns steps, four
+  clock ratios, both acknowledge modes): the destination loads only the
+  launched word, at d3..d4 and before its clear, or nothing, never a word
+  offered in the reset; the next send after the release crosses normally.
 - Lock mode AUTH (configuration `auth`, `cfg=auth` lines of `top.list`): the
   model predicts the 68-bit auth TDR from `doc/oxbow_auth.rst` (tag,
   challenge, every status field; the response's match from the PRESENT-128
