@@ -1165,6 +1165,14 @@ trst_short_pulse    trst_ni pulses of 0.2 to 45 ns at swept   the clear as secti
 trst_tck_first      a trst with clk_i stopped, or TCK at 3 x  the tck_i ends wait for the clk_i
                     clk_i and the pulse just after a clk_i    ends (section 4): no stale
                     edge, then scans and bridge commands      response, captures as the model
+trst_upd_inflight   a 3 ns trst with an X1 or X3 update in    the clk_i end loads the word the
+                    flight, TCK 8.23 ns running: falls 0.2 to toggle carried (d3..d4, before
+                    79.8 ns after its Update-DR edge, 0.2 ns  the clear) or nothing: old drive
+                    steps; clk_i stopped between the          then that word up to the clear,
+                    synchronizer and the load edge; network   open from the edge after it,
+                    owning channel 1, the update to channel   never a reset word; clk_i
+                    15 (ofs_tdr) or to its monitor (dly_tdr)  stopped: the edges of section 4;
+                                                              both outcomes seen
 rst_join (unit)     oxbow_rst_join: pulses of 0.1 ns to       the rule of section 4 at every
                     three periods at any phase, clk_i         edge
                     stopped, rst_ni

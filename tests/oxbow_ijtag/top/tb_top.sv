@@ -808,6 +808,7 @@ module tb_top #(
   `include "tests_auth.svh"
   `include "tests_trst.svh"
   `include "tests_trst_short.svh"
+  `include "tests_trst_upd.svh"
 
   initial begin
     #(1ps);
@@ -870,6 +871,7 @@ module tb_top #(
       "trst_clk_phase": t_trst_clk_phase();
       "trst_short_pulse": t_trst_short_pulse();
       "trst_tck_first": t_trst_tck_first();
+      "trst_upd_inflight": t_trst_upd_inflight();
       default: err({"unknown test ", test_name});
     endcase
     drv.n_err += u_avs.errors + u_avs2.errors + m.model_errors;

@@ -91,6 +91,24 @@ Written from `doc/oxbow_ijtag.rst` (and, for the monitor tests,
   pending (clk_i stopped): the pending flag holds the TDRs in reset, so it
   must not reach the bus; after clk_i has run the bridge TDR reads all 0 and
   the write sent again must reach the bus exactly once.
+- `top/tests_trst_upd.svh`, test `trst_upd_inflight` (sections 4, 9.1 to
+  9.3, 11 and 12): a trst with an update of the network's drive in its
+  crossing, X1 and X3 sending at every TCK edge of Test-Logic-Reset. TCK at
+  8.23 ns runs through the trst, clk_i at 20 ns; the network owns and drives
+  channel 1 (X1: switches, beta, S, SM; X3: channel 1's delay monitor), then
+  one Update-DR moves it to channel 15. (a) trst_ni low for 3 ns, first 0.4
+  ns after d2 (the reported case), then falling from 0.2 to 79.8 ns after the
+  Update-DR edge at 0.2 ns steps with that edge 10.1 ns before d1, never in
+  an edge's time step of either clock: every macro output of both networks
+  at every clk_i edge up to the clear edge (the second after the fall) is
+  the old drive, or the new word from the edge after its load (not before
+  d4, and by d5 when d4 comes before the clear), and open and released from
+  the edge after the clear; each fall's outcome and where it fell against
+  d1..d3 are printed, and both outcomes (loaded before the clear, not
+  loaded) and every region must occur. (b) clk_i stopped 3 ns after d2, the
+  trst in the stop, clk_i resumed after 100 or 400 ns: the old drive after
+  the first edge, the new word after the second, open from the third. (c)
+  The same for X3.
 - `unit/rst_join`: `oxbow_rst_join` against the rule of section 4 (a model
   that replays every input change at the next edge), with pulses of 0.1 ns
   to three periods at random phases, back to back, with clk_i stopped and
