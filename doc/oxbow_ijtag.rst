@@ -1196,7 +1196,8 @@ auth_unlock (AUTH)  full unlock through the TAP with a        exactly the mask's
 =================== ========================================= ===============================
 
 AUTH mode (configuration ``auth`` of ``tests/cases/oxbow_ijtag/configs.list``)
-runs auth_unlock, trst_clk_phase, trst_short_pulse and trst_tck_first and, with the unlock of section 7.2 in place of the key,
+runs auth_unlock, trst_clk_phase, trst_short_pulse, trst_tck_first and
+trst_upd_inflight and, with the unlock of section 7.2 in place of the key,
 sib_random (path lengths with the 68-bit auth TDR), tdr_values, bridge_slave,
 clock_ratio, ofs_search and dly_codes. KEY mode runs every other test as in
 release 1.0.

@@ -10,7 +10,7 @@
 // the network owning and driving channel 1, an update to channel 15.
 // (a) trst_ni low for 3 ns from 0.2 to 79.8 ns after the Update-DR edge at
 // 0.2 ns steps, the edge 10.1 ns before d1 (first, 0.4 ns after d2 at the
-// phase the scan has from a clk_i edge + 3 ns, the reported case), never in
+// phase the scan has from a clk_i edge + 3 ns), never in
 // an edge's time step of either clock: at every clk_i edge
 // from the update to the clear edge the macros show the old drive, then the
 // new word from the edge after its load, and from the edge after the clear
@@ -112,7 +112,7 @@ function automatic longint tu_off_edges(longint t_ps, longint u_ps);
   return t_ps;
 endfunction
 
-// The words of the test: the report's 0x07 (own, connect, channel 1) and
+// The words of the test: 0x07 (own, connect, channel 1) and
 // 0x3f (own, connect, channel 15), with beta, S and SM set apart so that a
 // mixed or a reset word shows at every output; X3: the network owning with
 // the switches open, channel 1's delay monitor, then channel 15's
@@ -463,7 +463,7 @@ task automatic t_trst_upd_inflight();
   for (int x = 0; x < 2; x++) begin
     bit x3;
     x3   = 1'(x);
-    // (a)/(c) the reported case first, then the sweep
+    // (a)/(c) the fall 0.4 ns after d2 first, then the sweep
     iter = 0;
     tu_sweep_point(x3, iter++, 2, 400);
     // from here the Update-DR edge TU_D1_PS before d1: the scan moves by the

@@ -97,7 +97,7 @@ Written from `doc/oxbow_ijtag.rst` (and, for the monitor tests,
   8.23 ns runs through the trst, clk_i at 20 ns; the network owns and drives
   channel 1 (X1: switches, beta, S, SM; X3: channel 1's delay monitor), then
   one Update-DR moves it to channel 15. (a) trst_ni low for 3 ns, first 0.4
-  ns after d2 (the reported case), then falling from 0.2 to 79.8 ns after the
+  ns after d2, then falling from 0.2 to 79.8 ns after the
   Update-DR edge at 0.2 ns steps with that edge 10.1 ns before d1, never in
   an edge's time step of either clock: every macro output of both networks
   at every clk_i edge up to the clear edge (the second after the fall) is
