@@ -20,7 +20,7 @@ NETLIST=${GL_NETLIST:-$FLOW_WORK/results/ihp-sg13g2/$BLOCK/base/1_2_yosys.v}
 case $BLOCK in
   oxbow_monitor) DEFAULT_TESTS="shadow corner_search reset_mid_search" ;;
   oxbow_spare) DEFAULT_TESTS="csr replace_basic reset_in_step random_ops" ;;
-  oxbow_ijtag) DEFAULT_TESTS="clock_ratio update_in_flight resets bridge_slave" ;;
+  oxbow_ijtag) DEFAULT_TESTS="clock_ratio update_in_flight resets bridge_slave trst_upd_inflight" ;;
   oxbow_adc_bist) DEFAULT_TESTS="exact_binary abort_every_state" ;;
   oxbow_auth) DEFAULT_TESTS="flow_open reset_in_comp tlr_relock" ;;
   *) DEFAULT_TESTS="" ;;
