@@ -9,7 +9,7 @@ settings; the shared wrappers are in `rtl/common/`.
 |---|---|---|
 | `oxbow_monitor` | time-shared health-monitor engine for up to 16 AFE channels: offset-voltage binary search (β, S, SM setting) and SAR-ADC delay readout in a fixed 1,344-cycle slot per channel locked to the servo sync, trims and spare requests, Avalon-MM configuration in shadow registers, one Avalon-ST record per measurement. Specification [doc/oxbow_monitor.rst](doc/oxbow_monitor.rst) | **release 1.1** |
 | `oxbow_spare` | spare-AFE isolation and bypass controller: on a spare request (oxbow_monitor's `spare_req_o`) or a host command it powers a spare, settles it on the channel's input and hands the channel's output over at a fixed phase of the servo cycle with an exact dead time, then isolates and powers down the aged front-end; restore, spare faults, pool exhaustion, sync loss. Specification [doc/oxbow_spare.rst](doc/oxbow_spare.rst) | **release 1.1** |
-| `oxbow_ijtag` | IEEE 1687 access network for the oxbow instruments: SIB network with TDR wrappers (offset instrument, delay monitors, monitor trims), lockable segments opened by a static key (LOCK_MODE "KEY", default) or by the challenge-response controller oxbow_auth with one unlock bit per segment (LOCK_MODE "AUTH"), an Avalon-MM bridge into oxbow_monitor's registers, an instrument arbiter, and an IEEE 1149.1 TAP around it; two asynchronous clocks. Specification [doc/oxbow_ijtag.rst](doc/oxbow_ijtag.rst) | **release 1.2** |
+| `oxbow_ijtag` | IEEE 1687 access network for the oxbow instruments: SIB network with TDR wrappers (offset instrument, delay monitors, monitor trims), lockable segments opened by a static key (LOCK_MODE "KEY", default) or by the challenge-response controller oxbow_auth with one unlock bit per segment (LOCK_MODE "AUTH"), an Avalon-MM bridge into oxbow_monitor's registers, an instrument arbiter, and an IEEE 1149.1 TAP around it; two asynchronous clocks. Specification [doc/oxbow_ijtag.rst](doc/oxbow_ijtag.rst) | **release 1.3** |
 | `oxbow_slack` | slack-delay monitor controller for the critical-path instruments of a digital core in its own clock: parallel successive-approximation sweeps of every monitor's guard band (and a linear mode) in observation windows handed over by a toggle handshake, guard watch with debounce and `slack_warn_o`, a history ring in a single-port SRAM with minima, least-squares trend and the sweeps left to an alarm code. Specification [doc/oxbow_slack.rst](doc/oxbow_slack.rst) | 0.1: all units in; lint, elab and test in CI; not released |
 | `oxbow_adc_bist` | reduced-code static linearity BIST of a SAR ADC with an incremental sigma-delta converter, for binary, split-capacitor and Vcm-based DACs: the measurement list of major carrier transitions, three-level switch drive through open, non-overlapping IADC phases with chopping, endpoint LSB and DNL through one divider, a one-code-a-cycle sweep of INL with limits, an Avalon-ST record per code and a direct code query. Specification [doc/oxbow_adc_bist.rst](doc/oxbow_adc_bist.rst) | 0.1: all units in; lint, elab and test in CI; not released |
 | `oxbow_tvmon` | temperature and supply monitor sampler: ring-oscillator counting in each oscillator's own domain with Gray counters sampled over an exact gate, a round-robin supply multiplexer broken before made, calibration polynomials on one pipelined multiplier, moving average, minima and maxima, limits with hysteresis and debounce driving `temp_crit_o` and `supply_fault_o`, a triggered log in a single-port SRAM, an Avalon-ST sample stream. Specification [doc/oxbow_tvmon.rst](doc/oxbow_tvmon.rst) | 0.1: all units in; lint, elab and test in CI; not released |
@@ -201,10 +201,21 @@ random_ops ran on the netlist in Verilator with the model checking every
 output at every edge (req_tear reads a unit inside the block and is left out
 of the netlist's build).
 
-## oxbow_ijtag release 1.2
+## oxbow_ijtag release 1.3
 
-Release 1.2 repairs release 1.1 (no new feature; IDCODE unchanged, its
-version field carries the major release). In 1.1 a trst cleared the clk_i
+Release 1.3 repairs release 1.2 (no new feature; IDCODE unchanged, its
+version field carries the major release): a crossing's source end
+(`rtl/common/oxbow_xfer.sv`) launches nothing while it is in reset, so its
+word changes only with a request toggle. In 1.2 X1 and X3, which send at
+every TCK edge of Test-Logic-Reset, rewrote the word of an update whose
+toggle had left just before a trst, and the clk_i end could load that word
+at an edge before its clear: a word no toggle carried (the reset word in
+simulation, a mix of two words in silicon), driven at the macros for a
+cycle. oxbow_auth's two crossings use the same file. The figures below were
+measured on the 1.3 RTL (`bash .ci/run` on a clean clone of e78eaf8, and the
+layout of d4eb26b, whose RTL is the same).
+
+Release 1.2 repaired release 1.1. In 1.1 a trst cleared the clk_i
 ends of the crossings asynchronously while the arbiter and the Avalon-MM
 master (rst_ni alone) kept clocking, so they could sample a half-cleared
 drive word or bridge command. Now `rtl/common/oxbow_rst_join.sv` takes a
@@ -216,9 +227,7 @@ crossing's source word (`oxbow_xfer`'s `hold_q`) has no reset, so a source
 reset never changes it under a load. oxbow_auth (LOCK_MODE "AUTH") takes the
 same wrapper for its clk_i end. The SDC now times the flops' asynchronous
 clear and preset arcs (`sta_preset_clear_arcs_enabled`), so the clear's path
-to the readers is a timed path. The figures below were measured on the 1.2
-RTL (`bash .ci/run` on a clean clone of bd2a037, and the layout of 6aac22f);
-the lock mode they name is release 1.1's, unchanged.
+to the readers is a timed path. The lock mode is release 1.1's, unchanged.
 
 Release 1.1 adds the lock mode (parameter `LOCK_MODE` of both tops,
 specification section 7): `"KEY"` (default) is release 1.0's key_lock,
@@ -246,36 +255,38 @@ configuration `auth`, the `cfg=auth` lines):
 | offset search run through ofs_tdr scans | ≥ 50 offsets equal to the plant model | `make test`, ofs_search: 60 of 60 in KEY and in AUTH (after an AUTH unlock) |
 | delay codes through dly_tdr | 256 codes | `make test`, dly_codes: 256 of 256 in KEY and AUTH |
 | key, lockout, locked segments, ownership, resets | specification sections 7, 11 and the error table | `make test`, key_lock, locked_scan, ownership, tck_stop, resets, reset_tck_stopped, tap_states (32 of 32 TAP transitions), idcode_bypass, tdr_values (KEY), auth_unlock (AUTH) |
+| a trst with an update in its crossing loads the word its toggle carried or nothing (release 1.3) | the old drive, the carried word, then open; never a word no toggle carried | `make test`, trst_upd_inflight: TCK 8.23 ns running through a 3 ns trst, falls at 0.2 ns steps over four clk_i periods after the Update-DR edge: X1 and X3 400 falls each, 250 loaded before the clear and 150 not, 0 wrong on both networks; clk_i stopped before the load edge, twice each: the carried word from the second edge after the resume, open from the third; unit xfer: the source end reset with a toggle in flight and new data offered at every source edge, at four clock ratios, 1,280 trials per seed (817 and 832 loaded before the clear, 463 and 448 not), never a word offered in reset; each fails on the 1.2 RTL (404 errors at the top, 752 and 824 in the unit runs); in KEY and AUTH |
 | a trst at any phase of clk_i leaves the bus and the macro drive whole (release 1.2) | before or reset values only; no replay; no crossing end reset alone | `make test`, trst_clk_phase: trst_ni at 0.5 ns steps over clk_i and around a bridge WRITE's load edge, the drive words clear at the second clk_i edge, every bus transfer a whole command or none, the crossed words change only at clk_i edges (`tests/common/oxbow_edge_change_chk.sv`; it fired on the 1.1 RTL); trst_short_pulse: pulses of 0.2 to 45 ns, with clk_i stopped, back to back, no command replayed or torn; trst_tck_first: the tck_i ends wait for the clk_i ends, no stale response; in KEY and AUTH |
 | coverage | ≥ 90 % lines and branches | `make coverage`: 100.0 % lines (88 of 88), 100.0 % branches (140 of 140), 57 test-plan cover points hit; AUTH runs (auth_unlock, sib_random through `tests/oxbow_ijtag/unit/top_auth`) merged in, their 5 checker covers hit |
-| formal | as 1.0 | `make formal`: 9 tasks pass on the 1.2 RTL (KEY mode; no task for AUTH, see known issues; the harnesses cover the arbiter and key lock, not the network's resets); `make formal-faults`: 9 of 9 caught (run at 204d747, whose arbiter and key lock are those of 1.2) |
-| mutants | 30 faults caught | `make mutants`: 30 killed, 0 survived, 0 waived (1,265 s on 2 jobs, on the 1.2 RTL) |
+| formal | as 1.0 | `make formal`: 9 tasks pass on the 1.3 RTL (KEY mode; no task for AUTH, see known issues; the harnesses cover the arbiter and key lock, not the network's resets or crossings, and read no file that 1.3 changed); `make formal-faults`: 9 of 9 caught (run at 204d747, whose arbiter and key lock are those of 1.3) |
+| mutants | 30 faults caught | `make mutants`: 30 killed, 0 survived, 0 waived (1,167 s on 2 jobs, on the 1.3 RTL) |
 
-`make test` printed `oxbow_ijtag: 43 passed, 0 failed` (`bash .ci/run` on a
-clean clone of bd2a037, the 1.2 RTL: 38 top runs, 10 of them in AUTH, with
-trst_clk_phase, trst_short_pulse and trst_tck_first in both modes; 5 unit
-runs, the rst_join bench among them).
+`make test` printed `oxbow_ijtag: 45 passed, 0 failed` (`bash .ci/run` on a
+clean clone of e78eaf8, the 1.3 RTL: 40 top runs, 11 of them in AUTH, with
+trst_clk_phase, trst_short_pulse, trst_tck_first and trst_upd_inflight in
+both modes; 5 unit runs, the rst_join bench among them).
 
 Layout (outside CI), run with the stock OpenROAD flow on IHP SG13G2 at the
-defaults (LOCK_MODE "KEY") on a copy of commit 6aac22f (the 1.2 RTL), eight
+defaults (LOCK_MODE "KEY") on a copy of commit d4eb26b (the 1.3 RTL), eight
 cores, constraints `flow/oxbow_ijtag/constraint.sdc` (tck_i and clk_i at
 20 ns each; port delays of 30 % of the period at the most and 0.09 ns at the
 least against each port's own clock, TMS and TDI 0 ns after the falling TCK
 edge, outputs held 0.09 ns after the edge; every crossing bounded with its
 reason; asynchronous clear and preset arcs timed). Hold is repaired to 80 ps
-on the estimated parasitics (`flow/oxbow_ijtag/config.mk`). Two runs of this
-commit (one each in two work folders) gave the same figures:
+on the estimated parasitics (`flow/oxbow_ijtag/config.mk`). One run
+(1,586 s):
 
 | check | target | measured (`make pnr BLOCK=oxbow_ijtag`, then `flow/pnr_check.sh`) |
 |---|---|---|
 | both clocks at 50 MHz | 20 ns each | tck_i 20 ns, clk_i 20 ns |
-| every net routed, no router DRC violation | 0 unrouted, 0 violations | 9,471 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations |
-| setup, slow and fast corners | no negative slack | worst slack +0.867 ns (slow: trst_ni's assertion through the clear arcs to the TDO flop at the falling TCK edge), +2.620 ns (fast); TNS 0 |
-| hold, slow and fast corners, ports included | no negative slack | worst slack +0.328 ns (slow), +0.080 ns (fast); inputs to flops +0.543 / +0.192 ns, flops to outputs +0.722 / +0.205 ns; TNS 0; 853 hold buffers |
-| size | | 6,835 cells after synthesis (1,795 flops, 142,429 µm²); 9,090 instances after routing without fill cells, 54.4 % utilization |
+| every net routed, no router DRC violation | 0 unrouted, 0 violations | 9,662 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations (3 diodes inserted) |
+| setup, slow and fast corners | no negative slack | worst slack +0.964 ns (slow: trst_ni's assertion through the clear arcs to the TDO flop at the falling TCK edge), +2.663 ns (fast); TNS 0 |
+| hold, slow and fast corners, ports included | no negative slack | worst slack +0.325 ns (slow), +0.077 ns (fast); inputs to flops +0.422 / +0.156 ns, flops to outputs +0.727 / +0.204 ns; TNS 0; 833 hold buffers |
+| size | | 7,047 cells after synthesis (1,795 flops, 141,703 µm²; the 1.2 RTL synthesized by the same flow: 6,835 cells, 142,429 µm², the same flops and a different combinational mapping by ABC); 9,285 instances after routing without fill cells, 55.0 % utilization |
 
 `make gl-test BLOCK=oxbow_ijtag` on that run's synthesized netlist and on its
-routed netlist (`GL_NETLIST=.../6_final.v`): `gl-test: PASSED` each time. The
+routed netlist (`GL_NETLIST=.../6_final.v`), with the benches of commit
+ce96ac2: `gl-test: PASSED` each time. The
 reset check from X in Icarus (`tests/oxbow_ijtag/gl/tb_gl_reset.sv`: every
 flop and input starts at X; 233 clk_i and 239 TCK edges, 0 errors) runs TCK
 at two ratios to clk_i, 0.77 and 2.86: at the reset assertion, before any
@@ -286,9 +297,13 @@ release IDCODE reads `0x1168_7001`, Capture-IR loads `0001`, the
 IJTAG_ACCESS path is 4 bits with every SIB capturing closed, the engine's
 drive reaches the macros, and a second trst and rst_ni in Shift-DR clears
 every output at once. The top tests clock_ratio (12 TCK/clk_i ratios from
-0.1 to 3, 0 torn words), update_in_flight (ratios 3 and 1/1.13), resets and
-bridge_slave ran on the netlist in Verilator, the network model checking
-every TDO bit.
+0.1 to 3, 0 torn words), update_in_flight (ratios 3 and 1/1.13), resets,
+bridge_slave and trst_upd_inflight (X1 and X3: 400 trst falls each, 250
+loaded before the clear and 150 not, 0 wrong, on both networks; clk_i
+stopped twice each) ran on the netlist in Verilator, the network model
+checking every TDO bit. The first four ran on both netlists as one `make
+gl-test` each; trst_upd_inflight, added to the list after, ran on each
+netlist alone (`GL_TESTS=trst_upd_inflight`, the benches of 3aff215).
 
 ## oxbow_slack 0.1 (not released)
 
@@ -433,11 +448,12 @@ captured bit:
 
 `make test` printed `oxbow_auth: 37 passed, 0 failed` on that RTL; on the
 current RTL (the clk_i end through `rtl/common/oxbow_rst_join.sv`, the tck_i
-end waiting for it, `oxbow_xfer`'s source word without a reset) the list has
-39 tests (short_reset_pulse added) and ran 39 passed, 0 failed
-(`tests/run_tests.sh oxbow_auth`), and `formal/run_formal.sh oxbow_auth` gave
-7 of 8: miter_cover timed out at 540 s on a loaded machine (it had passed in
-344 to 417 s); coverage, mutants and formal-faults were not rerun.
+end waiting for it, `oxbow_xfer`'s source word without a reset and no launch
+while a source end is in reset) the list has 39 tests (short_reset_pulse
+added) and ran 39 passed, 0 failed (`make test`), and `make formal
+BLOCK=oxbow_auth` on commit d4eb26b passed 8 of 8 tasks (miter_cover in
+407 s of its 540 s limit); coverage, mutants and formal-faults were not
+rerun.
 
 Layout (outside CI) with the stock OpenROAD flow on IHP SG13G2 at the
 defaults on a copy of commit 37e6fd1 (an earlier RTL, before the reset
@@ -607,8 +623,18 @@ oxbow_ijtag:
   its response is dropped either way. The bus master's count and read data
   survive the trst (section 10). A Test-Logic-Reset from Shift-DR with SIB_key open passes
   Update-DR and counts a key mismatch, as specified.
-- **Unit benches exist for the TAP and the crossing only**; the SIBs, key
-  lock, bridge and arbiter are tested at the top level.
+- **Unit benches exist for the TAP, the crossing and oxbow_rst_join only**;
+  the SIBs, key lock, bridge and arbiter are tested at the top level.
+- **trst_upd_inflight sweeps one clock ratio at one phase** (TCK 8.23 ns,
+  clk_i 20 ns, the Update-DR edge 10.1 ns before the next clk_i edge), so its
+  two runs (KEY, AUTH) sweep the same falls; other ratios of a source reset
+  with a toggle in flight are run only in the crossing's unit bench, whose
+  destination reset the bench drives in section 4's order rather than
+  through oxbow_rst_join. The snapshot crossings X2, X4 and oxbow_auth's A2
+  send from clk_i while their clk_i end is in reset, and a TDR's crossing
+  (X1, X3, X5, A1) can see an Update-DR while its tck_i end still waits for
+  the clk_i end (section 4); the crossing launches none of these, and no
+  test aims at them.
 - **Formal ownership reference.** The arbiter proofs compare the owner with
   `f_owner_ref`, a reference the harness derives from the drive ports and the
   request in a flag of its own. The checker's `a_owner_ref` is a real check
@@ -731,12 +757,12 @@ oxbow_adc_bist, oxbow_tvmon and oxbow_auth are empty):
 
 - **CI time: the eight-core target of 30 minutes is not met, and the
   two-core target of 90 minutes not shown.** `bash .ci/run` on a clean clone
-  of bd2a037 with an empty HOME and CI=true, on eight cores with little else
-  running, exited 0 after 4,793 s (80 minutes): lint and elab about one
-  minute, `make test` (294 passed, 0 failed, across the seven blocks) about
-  48 minutes, then the closure checks of oxbow_monitor, oxbow_spare and
-  oxbow_ijtag three at a time (oxbow_ijtag's mutants alone 1,265 s on two
-  jobs). Earlier, a two-core run (`taskset -c 0,1`) of ad8ff2a beside other
+  of e78eaf8 with an empty HOME and CI=true, on eight cores (a gate-level
+  run beside it for its first 50 minutes), exited 0 after 4,521 s (75
+  minutes): lint and elab about one minute, `make test` (296 passed, 0
+  failed, across the seven blocks) about 54 minutes, then the closure checks
+  of oxbow_monitor, oxbow_spare and oxbow_ijtag three at a time (oxbow_ijtag's
+  mutants alone 1,167 s on two jobs). Earlier, a two-core run (`taskset -c 0,1`) of ad8ff2a beside other
   work was stopped after 60.5 minutes still in `make test`. The largest costs
   are the oxbow_slack top bench, whose test tasks Verilator inlines into one
   110,000-line coroutine (about eight minutes of compile per configuration,
