@@ -1246,10 +1246,8 @@ the bound before the next command and before opening a segment.
 Release 1.3 (IDCODE unchanged, ``0x1168_7001``) repairs release 1.2: a
 crossing's source end launches nothing while it is in reset (section 9.1), so
 the word of a toggle that left before a trst is still the word the clk_i end
-loads at an edge before the clear. In 1.2 X1 and X3, which send at every TCK
-edge of Test-Logic-Reset, rewrote it there, so the clk_i end could load a word
-no toggle carried (the reset word in simulation, a mix of two words in
-silicon) and drive it for a cycle. No feature was added. The targets are those
+loads at an edge before the clear, though X1 and X3 send at every TCK edge of
+Test-Logic-Reset. No feature was added. The targets are those
 of 17.4 in both lock modes; the figures of 1.3 are in the repository's README,
 each with the make target that measured it, and these were rerun on the 1.3
 RTL: ``make test`` (with trst_upd_inflight and the xfer unit bench's source

@@ -206,12 +206,10 @@ of the netlist's build).
 Release 1.3 repairs release 1.2 (no new feature; IDCODE unchanged, its
 version field carries the major release): a crossing's source end
 (`rtl/common/oxbow_xfer.sv`) launches nothing while it is in reset, so its
-word changes only with a request toggle. In 1.2 X1 and X3, which send at
-every TCK edge of Test-Logic-Reset, rewrote the word of an update whose
-toggle had left just before a trst, and the clk_i end could load that word
-at an edge before its clear: a word no toggle carried (the reset word in
-simulation, a mix of two words in silicon), driven at the macros for a
-cycle. oxbow_auth's two crossings use the same file. The figures below were
+word changes only with a request toggle: an update whose toggle left before
+a trst loads in clk_i with that word at an edge before the clear, or not at
+all, though X1 and X3 send at every TCK edge of Test-Logic-Reset.
+oxbow_auth's two crossings use the same file. The figures below were
 measured on the 1.3 RTL (`bash .ci/run` on a clean clone of e78eaf8, and the
 layout of d4eb26b, whose RTL is the same).
 
