@@ -424,6 +424,21 @@ module tb_xfer;
     end
   end
 
+  // A new word sent at the next source edge and launched at the one after it
+  // (the crossing idle); returns at the launch edge with loads expected
+  task automatic rs_launch_new(output logic [W-1:0] w);
+    w = rs_new_word();
+    rs_send <= 1'b1;
+    rs_sdata <= w;
+    rs_drsp[0] <= rsp_of(w);
+    @(posedge src_clk);
+    rs_launched = w;
+    rs_n_launch = rs_dst_n;
+    rs_load_d = '{0, 0};
+    rs_mon = 1;
+    rs_send <= 1'b0;
+  endtask
+
   // One trial: w0 launched at a source edge, the source reset o_ps after that
   // edge (moved off the edges of both clocks, a race between processes and
   // no phase), the destination reset at the second destination edge after
@@ -441,20 +456,10 @@ module tb_xfer;
     @(posedge src_clk);
     if (rs_busy !== 2'b00 || rs_held !== 2'b00 || rs_src_rst_n !== 1'b1 || rs_dst_rst_n !== 1'b1)
       err({where, ": crossing not idle and out of reset before the send"});
-    w0 = rs_new_word();
-    rs_send <= 1'b1;
-    rs_sdata <= w0;
-    rs_drsp[0] <= rsp_of(w0);
-    @(posedge src_clk);
-    // this edge launches w0 (the crossing is idle)
+    rs_launch_new(w0);
     t_l  = $realtime;
     l_ps = longint'(t_l / 1ps);
     if (l_ps % dst_half == 0) err({where, ": bench: the launch edge meets a destination edge"});
-    rs_launched = w0;
-    rs_n_launch = rs_dst_n;
-    rs_load_d = '{0, 0};
-    rs_mon = 1;
-    rs_send <= 1'b0;
     f_ps = l_ps + o_ps;
     while (f_ps % dst_half == 0 || (f_ps - l_ps) % src_half == 0) f_ps++;
     wait_ps = f_ps - l_ps;  // still at the launch edge
@@ -543,17 +548,8 @@ module tb_xfer;
           "%s: the two instances loaded at d%0d and d%0d", where, rs_load_d[0], rs_load_d[1]));
     // the next send crosses normally: load at d3..d4, acknowledged once
     @(posedge src_clk);
-    w2 = rs_new_word();
-    rs_send <= 1'b1;
-    rs_sdata <= w2;
-    rs_drsp[0] <= rsp_of(w2);
-    @(posedge src_clk);
-    rs_launched = w2;
-    rs_n_launch = rs_dst_n;
-    rs_load_d = '{0, 0};
+    rs_launch_new(w2);
     rs_n_done = '{0, 0};
-    rs_mon = 1;
-    rs_send <= 1'b0;
     repeat (12) @(posedge dst_clk);
     repeat (8) @(posedge src_clk);
     rs_mon = 0;
