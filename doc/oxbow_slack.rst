@@ -800,7 +800,11 @@ core_count   request toggles only while idle; counters never decrease inside
              toggle; outputs known
 dly_drive    codes and enables change only with ``win_q = 0``; open only with
              ``since_q + 1 >= SETTLE_CYC`` and no pending change; ``win_q``
-             clears only on done, time-out or abort; timer below WIN_TIMEOUT
+             clears only on done, time-out or abort; a window or held request
+             with ``timer_q + 1 >= max(WIN_TIMEOUT, 16)`` and no done closes
+             at that edge, its timer 0, WIN_TIMEOUT written below the running
+             timer included; the timer below the bound in force at the edge
+             it last counted
 sweep        state legal; ``bit`` one-hot while searching; opened only in
              OPEN; history record only from DONE or REC; mask stable in a
              sweep

@@ -110,7 +110,13 @@ module oxbow_slack_dly_drive
                    !pending && ((9'(since_q) + 9'd1) >= 9'(settle_cyc_i)) && !win_q, clk_i, rst_ni)
   `OXB_ASSERT_NEXT(a_window_closes_on_event, win_q && !xfer_done_i && !expire && !abort_i, win_q,
                    clk_i, rst_ni)
-  `OXB_ASSERT_IMPL(a_timer_bounded, timing, timer_q < timeout_eff, clk_i, rst_ni)
+  // WIN_TIMEOUT acts at once (section 13.1), so a write may lower the bound
+  // below the running timer: the timer stays below the bound in force at the
+  // edge it last counted, and a window or held request at or past the bound
+  // with no done times out, closes and restarts its timer at that edge.
+  `OXB_ASSERT_IMPL(a_timer_below_bound, timing, timer_q < $past(timeout_eff), clk_i, rst_ni)
+  `OXB_ASSERT_NEXT(a_timeout_closes, timing && ((timer_q + 1'b1) >= timeout_eff) && !done_o,
+                   !win_q && (timer_q == '0), clk_i, rst_ni)
   `OXB_ASSERT_IMPL(a_done_only_in_window, xfer_done_i, win_q || abort_i, clk_i, rst_ni)
   `OXB_ASSERT_KNOWN(a_codes_known, {code_q, en_q, win_q}, clk_i, rst_ni)
 

@@ -96,6 +96,7 @@ module tb_dly_drive #(
 
   int n_errors = 0, n_cycles = 0, n_opens = 0, n_timeouts = 0, n_held_timeouts = 0;
   int n_dones = 0, n_aborts_in_window = 0, n_changes_in_window = 0;
+  int n_past_bound = 0;  // time-outs with the timer already past a lowered bound
   task automatic fail(string msg);
     n_errors++;
     if (n_errors <= 20) $display("%%Error-TB %0t: %s", $realtime, msg);
@@ -137,6 +138,8 @@ module tb_dly_drive #(
       n_opens += int'(e_open);
       n_timeouts += int'(e_timeout);
       n_held_timeouts += int'(e_timeout && !m_win);
+      n_past_bound += int'(e_timeout && (m_timer + 1 > ((win_timeout_i < 20'd16) ? 16 :
+                                                         int'(win_timeout_i))));
       n_dones += int'(e_done);
       n_aborts_in_window += int'(abort_i && m_win);
       for (int m = 0; m < NUM_MON; m++) code_d[m] = en_req_i[m] ? code_req_i[m] : '0;
@@ -216,10 +219,9 @@ module tb_dly_drive #(
     rst_ni = 1'b1;
     // Phases: settle and time-out values, including 0 (acts as 1) and below 16
     for (int phase = 0; phase < 12; phase++) begin
-      // WIN_TIMEOUT changes with no window and no held request: the timer
-      // is then 0 (a lower value under a running timer trips the unit's
-      // a_timer_bounded, see the findings)
-      // (+tmo_writes: at any time, as the host may, section 13.1)
+      // WIN_TIMEOUT changes with no window and no held request, the timer
+      // then 0; with +tmo_writes at any time, as the host may (section 13.1),
+      // so a new bound can fall below the running timer
       if (!tmo_writes) begin
         hold_off = 1;
         while (win_open_o !== 1'b0 || m_timer != 0) @(negedge clk_i);
@@ -238,11 +240,12 @@ module tb_dly_drive #(
       end
     end
     $display(
-        "tb_dly_drive: %0d cycles, %0d opens, %0d dones, %0d time-outs (%0d of a held request), %0d aborts in a window, %0d cycles with a change held by a window",
-        n_cycles, n_opens, n_dones, n_timeouts, n_held_timeouts, n_aborts_in_window,
+        "tb_dly_drive: %0d cycles, %0d opens, %0d dones, %0d time-outs (%0d of a held request, %0d past a lowered bound), %0d aborts in a window, %0d cycles with a change held by a window",
+        n_cycles, n_opens, n_dones, n_timeouts, n_held_timeouts, n_past_bound, n_aborts_in_window,
         n_changes_in_window);
     if (n_opens < 100 || n_held_timeouts == 0 || n_aborts_in_window == 0 || n_changes_in_window == 0)
       fail("a case of the plan was not reached");
+    if (tmo_writes && n_past_bound == 0) fail("no time-out with the timer past a lowered bound");
     if (n_errors == 0) $display("TEST PASSED: dly_drive");
     else $display("TEST FAILED: dly_drive (%0d errors)", n_errors);
     $finish;

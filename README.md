@@ -680,14 +680,7 @@ All three released blocks:
   invariants.
 
 New blocks (0.1, not released; the `tests/cases/<block>/known_fail.list` of
-oxbow_adc_bist, oxbow_tvmon and oxbow_auth are empty):
-
-- **oxbow_slack known failure: unit test dly_drive, tmo_lower**
-  (`tests/cases/oxbow_slack/known_fail.list`): a host write of WIN_TIMEOUT
-  below the running window timer acts at once, as the specification says,
-  but trips the unit's assertion `a_timer_bounded`, which states the timer
-  stays below WIN_TIMEOUT; the outputs follow the specification. The
-  assertion or the specification needs one rule for that write.
+the four are empty):
 
 - **Not released: closure checks outside CI, layout and gate-level tests
   incomplete.** The four blocks have every unit at their top, but their
