@@ -6,7 +6,8 @@
 # of the final layout, timed with the block's SDC; the hold of the port paths
 # (inputs to flops, flops to outputs) is reported on its own and must be
 # there and not negative, and every port delay of the SDC states its minimum
-# apart from its maximum. Any missing result, metric or figure fails.
+# apart from its maximum, against the same clock edge as the maximum. Any
+# missing result, metric or figure fails.
 # Usage: flow/pnr_check.sh <block>; FLOW_WORK overrides build/<block>/flow.
 set -u
 cd "$(dirname "$0")/.."
@@ -56,9 +57,61 @@ define_corners slow fast
 read_liberty -corner slow $env(LIBS)/sg13g2_stdcell_slow_1p08V_125C.lib
 read_liberty -corner fast $env(LIBS)/sg13g2_stdcell_fast_1p32V_m40C.lib
 read_db $env(RESULTS)/6_final.odb
+# Every port delay the SDC sets is recorded, as OpenSTA resolves its ports,
+# with the clock edge it is given against (rise, or fall with -clock_fall),
+# and then set. A port whose maximum and minimum are given against different
+# edges (or clocks) is timed for setup from an arrival that its minimum says
+# cannot occur, or the reverse.
+array set port_edges {}
+proc record_port_delay {kind arglist} {
+  set clock none
+  set edge rise
+  set sides {}
+  set positional {}
+  for {set i 0} {$i < [llength $arglist]} {incr i} {
+    set arg [lindex $arglist $i]
+    if {$arg in {-clock -reference_pin}} {
+      incr i
+      if {$arg eq "-clock"} { set clock [get_full_name [get_clocks [lindex $arglist $i]]] }
+    } elseif {$arg eq "-clock_fall"} {
+      set edge fall
+    } elseif {$arg in {-min -max}} {
+      lappend sides [string range $arg 1 end]
+    } elseif {[string index $arg 0] ne "-" || [string is double -strict $arg]} {
+      lappend positional $arg
+    }
+  }
+  if {$sides eq {}} { set sides {min max} }
+  foreach pin [sta::get_port_pins_error "pins" [lindex $positional 1]] {
+    foreach side $sides {
+      set key "$kind,[get_full_name $pin],$side"
+      if {![info exists ::port_edges($key)] || "$clock:$edge" ni $::port_edges($key)} {
+        lappend ::port_edges($key) "$clock:$edge"
+      }
+    }
+  }
+}
+foreach kind {input output} {
+  rename set_${kind}_delay sta_set_${kind}_delay
+  proc set_${kind}_delay {args} [format {
+    record_port_delay %s $args
+    uplevel 1 [list sta_set_%s_delay {*}$args]
+  } $kind $kind]
+}
 # The block's own SDC, not the flow's copy of it: a constraint changed after
 # the layout is timed, not the one the layout was made with.
 read_sdc $env(SDC)
+set edge_mismatches 0
+foreach key [lsort [array names port_edges *,max]] {
+  set min_key "[string range $key 0 end-3]min"
+  if {![info exists port_edges($min_key)]} { continue }
+  if {[lsort $port_edges($key)] ne [lsort $port_edges($min_key)]} {
+    incr edge_mismatches
+    puts "EDGE_MISMATCH [string range $key 0 end-4] max $port_edges($key) min $port_edges($min_key)"
+  }
+}
+puts "CHECK sdc_port_delay_edge_mismatches $edge_mismatches"
+puts "CHECK sdc_port_delays_recorded [array size port_edges]"
 read_spef $env(RESULTS)/6_final.spef
 set_propagated_clock [all_clocks]
 foreach clock $expected {
@@ -107,6 +160,8 @@ need() { # <name> <value> <awk condition on v and e> [expected]: fails if absent
 figure() { awk -v key="$1" '$1 == "CHECK" && $2 == key { print $3; exit }' "$OUT"; }
 need sdc_clocks "$(figure sdc_clocks)" "v >= 1"
 need sdc_port_delays_min_is_max "$(figure sdc_port_delays_min_is_max)" "v == 0"
+need sdc_port_delays_recorded "$(figure sdc_port_delays_recorded)" "v > 0"
+need sdc_port_delay_edge_mismatches "$(figure sdc_port_delay_edge_mismatches)" "v == 0"
 need clocks_checked "$(grep -c "^CHECK clock_" "$OUT")" "v == e" "$(figure sdc_clocks)"
 while read -r _ name actual period; do
   need "$name" "$actual" "v != \"missing\" && e != \"\" && v + 0 == e + 0" "$period"
