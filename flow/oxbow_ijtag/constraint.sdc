@@ -1,6 +1,7 @@
 # oxbow_ijtag timing constraints: tck_i and clk_i at 50 MHz each, asynchronous
 # to each other; maximum delays of 30 % of the period on every port, against
-# the clock of the domain the port belongs to; minimum delays below.
+# the clock of the domain the port belongs to (TMS and TDI against the falling
+# TCK edge); minimum delays below.
 set tck_period 20.0
 set clk_period 20.0
 create_clock -name tck_i -period $tck_period [get_ports tck_i]
@@ -42,7 +43,14 @@ set clk_in_ports [get_ports {rst_ni eng_* mon_* avm_waitrequest_i avm_readdata_i
 set tck_out_ports [get_ports {tdo_o tdo_en_o}]
 set clk_out_ports [delete_from_list [all_outputs] $tck_out_ports]
 
-set_input_delay  -max [expr 0.3 * $tck_period] -clock tck_i $tck_in_ports
+# TMS and TDI come from the probe, which drives them at the falling edge of
+# TCK (IEEE 1149.1; specification section 5.3): both their delays are taken
+# against that falling edge, so a rising-edge flop they reach has half a period
+# less 30 %. The other tck_i ports are timed from the rising edge.
+set probe_in_ports [get_ports {tms_i tdi_i}]
+set tck_rise_ports [delete_from_list $tck_in_ports $probe_in_ports]
+set_input_delay  -max [expr 0.3 * $tck_period] -clock tck_i $tck_rise_ports
+set_input_delay  -max [expr 0.3 * $tck_period] -clock tck_i -clock_fall $probe_in_ports
 set_input_delay  -max [expr 0.3 * $clk_period] -clock clk_i $clk_in_ports
 # TDO and its enable are launched at the falling edge of TCK (IEEE 1149.1) and
 # sampled by the tester at the next rising edge: the output delay is taken
@@ -61,14 +69,11 @@ set_output_delay -max [expr 0.3 * $clk_period] -clock clk_i $clk_out_ports
 # the static key and the asynchronous instrument levels get it too, as their
 # removal and first-flop hold checks still time a silicon path.
 set port_min_delay 0.09
-set probe_in_ports [get_ports {tms_i tdi_i}]
-set tck_min_ports [delete_from_list $tck_in_ports $probe_in_ports]
-set_input_delay  -min $port_min_delay -clock tck_i $tck_min_ports
+set_input_delay  -min $port_min_delay -clock tck_i $tck_rise_ports
 set_input_delay  -min $port_min_delay -clock clk_i $clk_in_ports
-# The probe drives TMS and TDI from the falling edge of TCK (IEEE 1149.1
-# convention: they change half a period from the rising edge that samples
-# them): minimum 0 after that falling edge, no credit for the probe's
-# clock-to-output or cable.
+# TMS and TDI change half a period from the rising edge that samples them:
+# minimum 0 after the falling edge, no credit for the probe's clock-to-output
+# or cable.
 set_input_delay  -min 0.0 -clock tck_i -clock_fall -add_delay $probe_in_ports
 # TDO and its enable change at the falling edge, half a period clear of the
 # rising edge that the tester or the next TAP samples them at.
