@@ -377,9 +377,9 @@ ABORT     one cycle: requests codes 0 and enables 0 (no window is open, so
           CORE_CLOCK when it came from a time-out
 ========= ===================================================================
 
-Abort sources: CMD.ABORT, ENABLE written 0, a window time-out. An abort
-leaves RESULT, minima, trend and history as before the sweep: a sweep writes
-history only from DONE.
+Abort sources: CMD.ABORT (in its accepting cycle), CTRL.ENABLE 0 (from the
+edge after the write), a window time-out. An abort leaves RESULT, minima,
+trend and history as before the sweep: a sweep writes history only from DONE.
 
 8.3 Successive approximation (CTRL.MODE = 0)
 --------------------------------------------
@@ -431,6 +431,8 @@ each (2^DLY_BITS windows). After each window (decision edge D) the sweep
 asks history to record the window's NUM_MON violation counts in the next
 ring slot (section 10) and requests the next code at once, so the settle time
 runs during the record; the next window opens only after the acknowledge.
+After CODE_MAX's window REC requests code 0 with the mask's enables, then
+DONE.
 The first code's slot is LIN_BASE. A linear run changes no RESULT, minimum,
 trend or SWEEP_CNT; it ends with SWEEP_DONE. An abort in a linear run leaves
 the slots of the codes already recorded (LIN_BASE is set at code 0 only).
@@ -469,7 +471,8 @@ sweep an automatic monitor watches at code 1). Without ``run`` it requests
 codes 0 and enables 0.
 
 States: G_IDLE, G_OPEN (request, to G_WAIT at ``opened``, back to G_IDLE
-when ``run`` drops), G_WAIT (window open; at ``done`` the window is evaluated
+when ``run`` drops; a time-out of a request held by a busy crossing (section
+7) raises CORE_CLOCK and goes to G_IDLE), G_WAIT (window open; at ``done`` the window is evaluated
 if ENABLE and GUARD_EN still hold, then G_OPEN when ``run`` holds, else
 G_IDLE; a time-out raises CORE_CLOCK and goes to G_IDLE). Guard windows follow back to back; when codes do not
 change, no settle is waited (``since_q`` is saturated).
@@ -541,7 +544,8 @@ R + NUM_MON + 1           after a sweep record: trend start pulse (trend latches
                           R + NUM_MON + 2)
 ========================= =====================================================
 
-STATUS.HIST_BUSY is high from edge R + 1 through the trend start cycle. The
+STATUS.HIST_BUSY is high from edge R + 1 through the trend start cycle (for
+a linear record, through its acknowledge cycle R + NUM_MON). The
 counts of a linear record are read from the quasi-static word in the write
 cycles (no window opens before the acknowledge: the sweep leaves REC at edge
 R + NUM_MON + 1, and the next window opens at R + NUM_MON + 2 at the
@@ -677,13 +681,15 @@ block reset                     everything to reset; history RAM content
 13.1 Avalon-MM
 --------------
 
-``oxbow_avmm_slave`` with ADDR_W = 14 and USE_WAIT = 1. Writes honour the
+``oxbow_avmm_slave`` with ADDR_W = 14 and USE_WAIT = 1. Transfers are taken
+from the third edge after ``rst_ni`` rises (section 4). Writes honour the
 byte lanes (W1C clears only bits in enabled lanes). A register read is
 accepted in its first cycle; readdata is valid one cycle later and shows
 the registers as held just before the accepting edge. A CMD or WARN write
 acts in its accepting cycle (the sweep and the guard see the pulse there);
-EVENTS bits set at the edge of their source pulse, and ``irq_o`` follows
-OR(EVENTS & IRQ_EN) one edge later. Unmapped addresses
+EVENTS bits set at the edge of their source pulse (an event and a W1C of
+its bit at the same edge leave it set), and ``irq_o`` follows OR(EVENTS &
+IRQ_EN) one edge later. Unmapped addresses
 (including per-monitor addresses of m >= NUM_MON and history addresses of m
 >= NUM_MON) read 0 without wait; writes to them and to RO fields are ignored.
 Only history reads wait (10.3).
