@@ -316,8 +316,9 @@ ERROR (4)    the last test ended in error (cause in STATUS)
 
 A start (section 12.2) is taken in IDLE, DONE and ERROR; in MEASURE or
 PROCESS it is ignored and flagged. An abort in MEASURE or PROCESS ends the
-test: ERROR with cause ABORTED at the abort edge A, and every output of
-section 4 at its reset value at edge A (the abort write's accepting edge);
+test: ERROR with cause ABORTED at the abort edge A, and every DAC and IADC
+output of section 4 (``dut_*``, ``iadc_*``) at its reset value at edge A (the
+abort write's accepting edge);
 an abort in IDLE, DONE or ERROR has no effect. ``dut_test_o`` is 1 exactly
 in the cycles where the state is MEASURE.
 
@@ -346,7 +347,8 @@ keep their lengths. ``iadc_rst_o`` is 1 from S to E2 and between
 conversions.
 
 At ``P0 = S + 1 + Nm * T_meas`` (the last E3) the state becomes PROCESS and
-every output of section 4 returns to its reset value at that edge. If a
+every DAC and IADC output of section 4 (``dut_*``, ``iadc_*``) returns to its
+reset value at that edge. If a
 conversion is over range (section 8.4), the state becomes ERROR (cause
 OVERRANGE) at its E3 instead, with the outputs at reset values at that edge,
 and no later measurement runs. PROCESS timing is in section 9.5. TEST_CYC is
@@ -599,7 +601,8 @@ or low                   overrange as above
 SUM <= 0                 ERROR, cause GAIN_ERROR, at G; no LSB, DNL, INL,
                          record
 abort in MEASURE or      ERROR, cause ABORTED, at the abort edge; every
-PROCESS                  output at its reset value at that edge
+PROCESS                  DAC and IADC output of section 4 (``dut_*``,
+                         ``iadc_*``) at its reset value at that edge
 reset                    asynchronous: outputs at reset values at once;
                          registers at reset values, state IDLE
 configuration, CTRL (no  ignored, EVENTS.IGNORED; a start while busy too
@@ -614,7 +617,7 @@ Results of an aborted or failed test keep what was written before its end
 (9.5 says when each is written); nothing is written at the abort edge A
 itself (no COUNT, MW, SUM, LSB, DNL or summary, even where A is the edge at
 which it would be written), and RESULT_VALID stays 0, also for an abort at
-the DONE edge.
+the DONE edge. A record whose push falls on A is pushed and delivered.
 
 12. Configuration and status (csr)
 ==================================
@@ -622,7 +625,8 @@ the DONE edge.
 12.1 Avalon-MM
 --------------
 
-``oxbow_avmm_slave`` (USE_WAIT = 0): one access a cycle, read latency one
+``oxbow_avmm_slave`` (USE_WAIT = 0). Transfers are taken from the third edge
+after ``rst_ni`` rises (section 5). One access a cycle, read latency one
 with ``avs_readdatavalid_o``, unmapped reads 0, byte lanes merged into the
 register. Reads see the registers as they were just before the accepting
 edge.
@@ -680,8 +684,10 @@ addr   name         bits    access reset      meaning
 0x0C   STATUS       2:0     RO     0          state (6.1)
                     5:4     RO     0          cause: 0 none, 1 OVERRANGE, 2
                                               GAIN_ERROR, 3 ABORTED
-                    11:8    RO     0          q of the current (last)
-                                              measurement
+                    11:8    RO     0          q of the current measurement:
+                                              0 from S, q from E0(q), an
+                                              abort at E0(q) = E3(q - 1)
+                                              included
                     12      RO     0          BUSY
                     13      RO     0          QUERY_BUSY
                     14      RO     0          RESULT_VALID
@@ -797,8 +803,8 @@ outputs, returning ``iadc_cmp_i``. It predicts every COUNT, MW, SUM, LSB,
 DNL, record, summary, query and TEST_CYC in this fixed point and checks at
 every edge: phi1 and phi2 never together, GAP_CYC between them; no switch
 with two controls, every change through open for SW_GAP cycles; ``dut_test_o``
-only in MEASURE and every output at its reset value during reset and after
-an abort edge.
+only in MEASURE and every DAC and IADC output of section 4 (``dut_*``,
+``iadc_*``) at its reset value during reset and after an abort edge.
 
 15.2 Tests
 ----------
