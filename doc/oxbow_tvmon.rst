@@ -120,7 +120,8 @@ GAP_MIN         smallest VMUX_GAP                2
 Every output is driven by a flop of the clock named, except ``st_data_o``
 (FIFO storage flops through the read multiplexer of the registered read
 pointer) and the readdata path of the front end. Reset values hold while
-``rst_ni`` is low.
+``rst_ni`` is low, except that ``avs_waitrequest_o`` is then high for a
+presented log window read.
 
 ===================== ===== ============ ========== ====== =====================
 port                  dir   width        domain     reset  meaning
@@ -686,7 +687,8 @@ latency 0).
 14.1 Bus
 --------
 
-``oxbow_avmm_slave`` with ADDR_W = 12, USE_WAIT = 1: a write is accepted at
+``oxbow_avmm_slave`` with ADDR_W = 12, USE_WAIT = 1. Transfers are taken from
+E_rst, the third edge after ``rst_ni`` rises (4.1). A write is accepted at
 the edge w it is presented without waitrequest, byte lanes merge into the
 register; a read returns the register as held before its accepting edge, with
 readdatavalid the cycle after. Unmapped addresses and fields beyond
