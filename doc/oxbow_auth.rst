@@ -206,9 +206,9 @@ or held (LOAD_CONFIG, GET_CHALLENGE, RESPONSE not refused, every LOCK), at
 Test-Logic-Reset and by the reset; when a set and a clear fall on the same
 edge the set wins. A status poll (NOP) during which the challenge arrives
 therefore leaves it for the next capture. The challenge stays in a tck_i register
-(capture source only). The shift stage keeps what was shifted in after
-Update-DR; the circuit key, the SSAK and the expected response are never
-loaded into it.
+(capture source only). The shift stage resets to 0 with xrst_tck_n and keeps
+what was shifted in after Update-DR; the circuit key, the SSAK and the
+expected response are never loaded into it.
 
 Capture-DR loads all 68 bits; Shift-DR shifts towards bit 0 (``scan_out_o`` =
 bit 0, ``scan_in_i`` enters bit 67); Update-DR decodes bits 67:64 and hands

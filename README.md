@@ -742,9 +742,12 @@ the four are empty):
   back-off and the entropy timeout elapse only while clk_i runs; the formal
   key miter requires the registers outside the key path equal by helper
   invariants, so it never evaluates PRESENT, and no formal cover reaches a
-  full unlock; mutant M23 (the shift register's reset value) is waived: the
-  specification gives the shift register no reset value a scan could show,
-  so no test can take an expected value for it.
+  full unlock; mutant M23 (the shift register's reset value) is waived
+  because no test checks that value: the specification gives the shift stage
+  the reset value 0 (section 5.1), which a scan shows only when it goes on
+  through an rst_ni or por_ni pulse without a new Capture-DR, and no bench
+  makes such a scan (the model takes the shift stage as unknown after a
+  reset).
 
 - **CI time: the eight-core target of 30 minutes is not met, and the
   two-core target of 90 minutes not shown.** `bash .ci/run` on a clean clone
