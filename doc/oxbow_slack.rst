@@ -170,7 +170,8 @@ slack_warn_o          out   1                  clk    0       guard warning
 
 ``avs_waitrequest_o`` is combinational from the address and read strobe (the
 Avalon-MM slave front end of ``rtl/common``); it is the only output that is
-not a flop.
+not a flop, and while ``rst_ni`` is low it is high for a presented history
+read.
 
 4. Clocking and reset
 =====================
@@ -472,10 +473,11 @@ codes 0 and enables 0.
 
 States: G_IDLE, G_OPEN (request, to G_WAIT at ``opened``, back to G_IDLE
 when ``run`` drops; a time-out of a request held by a busy crossing (section
-7) raises CORE_CLOCK and goes to G_IDLE), G_WAIT (window open; at ``done`` the window is evaluated
-if ENABLE and GUARD_EN still hold, then G_OPEN when ``run`` holds, else
-G_IDLE; a time-out raises CORE_CLOCK and goes to G_IDLE). Guard windows follow back to back; when codes do not
-change, no settle is waited (``since_q`` is saturated).
+7) raises CORE_CLOCK and goes to G_IDLE), G_WAIT (window open; at ``done``
+the window is evaluated if ENABLE and GUARD_EN still hold, then G_OPEN when
+``run`` holds, else G_IDLE; a time-out raises CORE_CLOCK and goes to
+G_IDLE). Guard windows follow back to back; when codes do not change, no
+settle is waited (``since_q`` is saturated).
 
 Evaluation at the decision edge D, for each monitor enabled in the window
 (``mon_en_o``):
