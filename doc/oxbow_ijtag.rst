@@ -1252,9 +1252,10 @@ of 17.4 in both lock modes; the figures of 1.3 are in the repository's README,
 each with the make target that measured it, and these were rerun on the 1.3
 RTL: ``make test`` (with trst_upd_inflight and the xfer unit bench's source
 reset case), ``make coverage``, ``make formal`` (9 tasks), ``make mutants``,
-``make pnr`` at KEY mode (0 DRC; setup +0.964 / +2.663 ns, hold +0.325 /
-+0.077 ns slow / fast, port paths included) and ``make gl-test`` (passed on
-the synthesized and the routed netlist).
+``make pnr`` at KEY mode with TMS and TDI timed from the falling TCK edge
+(0 DRC; setup +0.892 / +2.641 ns, hold +0.325 / +0.067 ns slow / fast, port
+paths included) and ``make gl-test`` (passed on the synthesized and the
+routed netlist).
 
 17.2 Release 1.2
 ----------------

@@ -211,7 +211,7 @@ a trst loads in clk_i with that word at an edge before the clear, or not at
 all, though X1 and X3 send at every TCK edge of Test-Logic-Reset.
 oxbow_auth's two crossings use the same file. The figures below were
 measured on the 1.3 RTL (`bash .ci/run` on a clean clone of e78eaf8, and the
-layout of d4eb26b, whose RTL is the same).
+layout of 17f3de4, whose RTL is the same).
 
 Release 1.2 repaired release 1.1. In 1.1 a trst cleared the clk_i
 ends of the crossings asynchronously while the arbiter and the Avalon-MM
@@ -265,26 +265,28 @@ trst_clk_phase, trst_short_pulse, trst_tck_first and trst_upd_inflight in
 both modes; 5 unit runs, the rst_join bench among them).
 
 Layout (outside CI), run with the stock OpenROAD flow on IHP SG13G2 at the
-defaults (LOCK_MODE "KEY") on a copy of commit d4eb26b (the 1.3 RTL), eight
-cores, constraints `flow/oxbow_ijtag/constraint.sdc` (tck_i and clk_i at
-20 ns each; port delays of 30 % of the period at the most and 0.09 ns at the
-least against each port's own clock, TMS and TDI 0 ns after the falling TCK
-edge, outputs held 0.09 ns after the edge; every crossing bounded with its
+defaults (LOCK_MODE "KEY") on the flow inputs of commit 17f3de4 (the 1.3
+RTL), eight cores, constraints `flow/oxbow_ijtag/constraint.sdc` (tck_i and
+clk_i at 20 ns each; port delays of 30 % of the period at the most and
+0.09 ns at the least against each port's own clock, TMS and TDI between 0 ns
+and 30 % of the period after the falling TCK edge, at which the tester drives
+them, outputs held 0.09 ns after the edge; every crossing bounded with its
 reason; asynchronous clear and preset arcs timed). Hold is repaired to 80 ps
-on the estimated parasitics (`flow/oxbow_ijtag/config.mk`). One run
-(1,586 s):
+on the estimated parasitics (`flow/oxbow_ijtag/config.mk`). One run (825 s
+by the flow's stage times); `flow/pnr_check.sh` of 4fae3a4, which also fails
+a port whose maximum and minimum delays name different clock edges:
 
 | check | target | measured (`make pnr BLOCK=oxbow_ijtag`, then `flow/pnr_check.sh`) |
 |---|---|---|
 | both clocks at 50 MHz | 20 ns each | tck_i 20 ns, clk_i 20 ns |
-| every net routed, no router DRC violation | 0 unrouted, 0 violations | 9,662 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations (3 diodes inserted) |
-| setup, slow and fast corners | no negative slack | worst slack +0.964 ns (slow: trst_ni's assertion through the clear arcs to the TDO flop at the falling TCK edge), +2.663 ns (fast); TNS 0 |
-| hold, slow and fast corners, ports included | no negative slack | worst slack +0.325 ns (slow), +0.077 ns (fast); inputs to flops +0.422 / +0.156 ns, flops to outputs +0.727 / +0.204 ns; TNS 0; 833 hold buffers |
-| size | | 7,047 cells after synthesis (1,795 flops, 141,703 µm²; the 1.2 RTL synthesized by the same flow: 6,835 cells, 142,429 µm², the same flops and a different combinational mapping by ABC); 9,285 instances after routing without fill cells, 55.0 % utilization |
+| every net routed, no router DRC violation | 0 unrouted, 0 violations | 9,690 signal nets routed, 0 unrouted, 0 DRC errors, 0 antenna violations (2 diodes inserted) |
+| setup, slow and fast corners | no negative slack | worst slack +0.892 ns (slow: trst_ni's assertion through the clear arcs to the TDO flop at the falling TCK edge), +2.641 ns (fast); TNS 0; from TMS and TDI +3.204 ns (slow) and +3.573 ns (fast), into the TAP state flops |
+| hold, slow and fast corners, ports included | no negative slack | worst slack +0.325 ns (slow), +0.067 ns (fast); inputs to flops +0.438 / +0.164 ns, flops to outputs +0.730 / +0.206 ns; TNS 0; 853 hold buffers |
+| size | | 7,047 cells after synthesis (1,795 flops, 141,703 µm²; the 1.2 RTL synthesized by the same flow: 6,835 cells, 142,429 µm², the same flops and a different combinational mapping by ABC); 9,312 instances after routing without fill cells, 55.1 % utilization |
 
 `make gl-test BLOCK=oxbow_ijtag` on that run's synthesized netlist and on its
 routed netlist (`GL_NETLIST=.../6_final.v`), with the benches of commit
-ce96ac2: `gl-test: PASSED` each time. The
+f06dfc8 (those of 17f3de4): `gl-test: PASSED` each time (456 s and 441 s). The
 reset check from X in Icarus (`tests/oxbow_ijtag/gl/tb_gl_reset.sv`: every
 flop and input starts at X; 233 clk_i and 239 TCK edges, 0 errors) runs TCK
 at two ratios to clk_i, 0.77 and 2.86: at the reset assertion, before any
@@ -299,9 +301,7 @@ every output at once. The top tests clock_ratio (12 TCK/clk_i ratios from
 bridge_slave and trst_upd_inflight (X1 and X3: 400 trst falls each, 250
 loaded before the clear and 150 not, 0 wrong, on both networks; clk_i
 stopped twice each) ran on the netlist in Verilator, the network model
-checking every TDO bit. The first four ran on both netlists as one `make
-gl-test` each; trst_upd_inflight, added to the list after, ran on each
-netlist alone (`GL_TESTS=trst_upd_inflight`, the benches of 3aff215).
+checking every TDO bit.
 
 ## oxbow_slack 0.1 (not released)
 
