@@ -885,6 +885,7 @@ hist_race          bus reads of the history racing the writer and trend:
 core_clock_stop    core clock stopped in a window: time-out, SWEEP_ABORT,
                    CORE_CLOCK, no history write, recovery when it returns
 core_reset_window  core reset in a window: the same
+timeout_lowered    WIN_TIMEOUT lowered in a window: time-out at the new bound
 reset_in_sweep     block reset in a sweep and in a record: no partial entry
 abort_sweep        CMD.ABORT and ENABLE 0 in each state: codes 0, no history
 cnt_saturation     OBS_CYC above CNT_MAX: saturation, CNT_SAT, failing step,

@@ -23,6 +23,7 @@ int cv_since_change = 0;  // clk_i edges since dly_code_o or mon_en_o changed
 logic [NUM_MON-1:0][DLY_BITS-1:0] cv_code_q = '0;
 logic [NUM_MON-1:0] cv_en_q = '0;
 logic [NUM_MON-1:0][DLY_BITS-1:0] cv_code_req_q = '0;
+bit cv_wt_write_q = 1'b0;  // WIN_TIMEOUT write accepted at the last edge, a window open
 
 // Per-monitor conditions folded to one bit each
 logic [3:0] cv_status_seen;  // RESULT statuses of the monitors just recorded
@@ -74,6 +75,8 @@ always @(posedge clk_i) begin
   cv_code_q <= dly_code_o;
   cv_en_q <= mon_en_o;
   cv_code_req_q <= u_dut.u_dly_drive.code_req_i;
+  cv_wt_write_q <= avs_write_i && !avs_waitrequest_o && avs_address_i == 14'h008 &&
+      u_dut.u_dly_drive.win_open_o;
   if (dly_code_o != cv_code_q || mon_en_o != cv_en_q) cv_since_change <= 1;
   else if (cv_since_change < 1000) cv_since_change <= cv_since_change + 1;
 end
@@ -146,6 +149,13 @@ end
            clk_i, rst_ni)
 `OXB_COVER(c_core_reset_in_window, !core_rst_ni && u_dut.u_dly_drive.win_open_o, clk_i, rst_ni)
 `OXB_COVER(c_core_stopped_in_window, !u_clk.core_run && u_dut.u_dly_drive.win_open_o, clk_i, rst_ni)
+// timeout_lowered: a time-out in the cycle after a WIN_TIMEOUT write accepted
+// in a window (the bound lowered to or below the running timer + 1), in a
+// sweep window and in a guard window
+`OXB_COVER(c_timeout_lowered_sweep,
+           cv_wt_write_q && u_dut.u_dly_drive.timeout_o && u_dut.u_sweep.active_o, clk_i, rst_ni)
+`OXB_COVER(c_timeout_lowered_guard,
+           cv_wt_write_q && u_dut.u_dly_drive.timeout_o && !u_dut.u_sweep.active_o, clk_i, rst_ni)
 // reset_in_sweep: block reset in a sweep and in a record (no disable: the reset is the point)
 c_reset_in_sweep :
 cover property (@(posedge clk_i) cv_armed && !rst_ni && cv_active_q);

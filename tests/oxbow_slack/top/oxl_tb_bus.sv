@@ -65,9 +65,17 @@ module oxl_tb_bus #(
   endtask
 
   task automatic write(input int addr, input logic [31:0] data, input logic [3:0] be = 4'hF);
-    longint acc;
     lock.get(1);
     @(negedge clk_i);
+    write_now(addr, data, be);
+    lock.put(1);
+  endtask
+
+  // A write driven at once by a caller that holds the lock, just after a
+  // falling edge: a register write is then accepted at the next rising edge.
+  // Returns after the falling edge that follows the acceptance.
+  task automatic write_now(input int addr, input logic [31:0] data, input logic [3:0] be = 4'hF);
+    longint acc;
     address_o = AW'(addr);
     writedata_o = data;
     byteenable_o = be;
@@ -79,13 +87,19 @@ module oxl_tb_bus #(
     n_writes++;
     write_o = 1'b0;
     byteenable_o = '0;
-    lock.put(1);
   endtask
 
   task automatic read(input int addr, output logic [31:0] data);
-    longint acc;
     lock.get(1);
     @(negedge clk_i);
+    read_now(addr, data);
+    lock.put(1);
+  endtask
+
+  // A read driven at once by a caller that holds the lock, just after a
+  // falling edge (as write_now)
+  task automatic read_now(input int addr, output logic [31:0] data);
+    longint acc;
     address_o = AW'(addr);
     read_o = 1'b1;
     wait_accept(acc);
@@ -97,7 +111,6 @@ module oxl_tb_bus #(
       tb_error($sformatf(
                "read of 0x%02h: readdatavalid not high one cycle after the acceptance", addr));
     data = readdata_i;
-    lock.put(1);
   endtask
 
   // Every accepted read gives exactly one readdatavalid, the edge after

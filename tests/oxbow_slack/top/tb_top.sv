@@ -15,6 +15,8 @@ module tb_top #(
 
   localparam int CODE_MAX = (1 << DLY_BITS) - 1;
   localparam real TCLK_PS = 20000.0;
+  localparam int WIN_TIMEOUT_RESET = 16384;  // section 13.2
+  localparam int TIMEOUT_MIN = 16;  // WIN_TIMEOUT below 16 acts as 16 (13.2)
 
   // ---------------------------------------------------------------------------
   // Signals, design and bench components
@@ -183,14 +185,37 @@ module tb_top #(
   int n_warn_latency = 0;
   realtime last_window_close = 0;
   bit prev_warn_out = 0;
-  int expected_timeout = 0;
   longint last_done_edge = -1;
+  // Window time-out (sections 7 and 13.1): WIN_TIMEOUT as the bus wrote it,
+  // taken at each write's accepting edge, so wt_reg is the bound in force in
+  // the cycle after that edge; win_timer is the window timer of the cycle
+  // that ends at the next edge (0 after the opening edge, one more at each
+  // edge the window stays open), counted from the bench's own view of the
+  // opening edge
+  int wt_reg = WIN_TIMEOUT_RESET;
+  longint win_timer = 0;
+  bit tmo_late_seen = 0;  // this window's late time-out already reported
+  longint n_timer_cycles = 0;  // window cycles checked against the bound in force
+  longint n_tmo_past_bound = 0;  // time-outs with timer + 1 above the bound in force
+  longint n_tmo_at_bound = 0;  // time-outs with timer + 1 equal to it
+  longint n_wt_writes = 0, n_wt_writes_in_window = 0;
+  longint wt_write_edge = -1;  // accepting edge of the last WIN_TIMEOUT write
+  longint wt_write_timer = -1;  // window timer in the cycle after it (-1: no window)
+  longint last_tout_edge = -1;  // edge of the last window time-out
+  longint last_tout_open_edge = -1;  // opening edge of that window
+  bit last_tout_sweep = 0;
   m_window last_window;
   // OBS_CYC reaches the crossing (obs_q) at the first idle edge after the
   // accepting edge: a toggle one edge after the write still counts the old value
   int obs_before = 256;
   realtime obs_write_time = -1.0e12;
 
+
+  // A WIN_TIMEOUT write accepted at this edge (values before it)
+  function automatic bit wt_accepting();
+    return avs_write_i === 1'b1 && avs_waitrequest_o !== 1'b1 &&
+        int'(avs_address_i) == R_WIN_TIMEOUT;
+  endfunction
 
   // A CMD.ABORT or an ENABLE-0 write accepted at this edge (values before it)
   function automatic bit abort_accepting();
@@ -214,7 +239,41 @@ module tb_top #(
     if (rst_ni !== 1'b1) begin
       win_open_seen = 0;
       prev_active   = 0;
+      wt_reg        = WIN_TIMEOUT_RESET;
     end else begin
+      // Time-out of an open window (section 7): due in the cycle with
+      // timer + 1 >= max(WIN_TIMEOUT, 16) and no done, WIN_TIMEOUT being the
+      // value in force in that cycle (13.1: a write acts at once, so it may
+      // lower the bound to or below the running timer); never earlier
+      if (win_open_seen) begin
+        longint bound;
+        bit due;
+        bound = m_max(wt_reg, TIMEOUT_MIN);
+        due   = (win_timer + 1 >= bound) && !done;
+        n_timer_cycles++;
+        if (tout && !due)
+          tb_error($sformatf(
+                   "window time-out %0d edges after opening, timer %0d: early, the bound in force is %0d (WIN_TIMEOUT %0d)",
+                   edge_now - open_edge,
+                   win_timer,
+                   bound,
+                   wt_reg
+                   ));
+        else if (due && !tout && !tmo_late_seen) begin
+          tmo_late_seen = 1;
+          tb_error($sformatf(
+                   "no window time-out %0d edges after opening, timer %0d: late, the bound in force is %0d (WIN_TIMEOUT %0d)",
+                   edge_now - open_edge,
+                   win_timer,
+                   bound,
+                   wt_reg
+                   ));
+        end
+        if (tout && due) begin
+          if (win_timer + 1 > bound) n_tmo_past_bound++;
+          else n_tmo_at_bound++;
+        end
+      end
       // Sweep start edge S: the sweep leaves IDLE
       if (active && !prev_active) begin
         // 8.1: a sweep starts only with the guard without a window in flight,
@@ -351,14 +410,9 @@ module tb_top #(
         win_open_seen = 0;
       end else if (tout && win_open_seen) begin
         n_timeouts++;
-        if (expected_timeout > 0 && edge_now - open_edge != m_max(model.win_timeout, 16))
-          tb_error($sformatf(
-                   "window closed by time-out %0d edges after opening, WIN_TIMEOUT gives %0d",
-                   edge_now - open_edge,
-                   m_max(
-                       model.win_timeout, 16
-                   )
-                   ));
+        last_tout_edge = edge_now;
+        last_tout_open_edge = open_edge;
+        last_tout_sweep = open_owner_sweep;
         if (open_owner_sweep) begin
           if (model.in_sweep) model.sweep_abort(1);
         end else model.guard_timeout();
@@ -375,6 +429,8 @@ module tb_top #(
       if (opened) begin
         if (win_open_seen) tb_error("a window opened while the previous one is still open");
         win_open_seen = 1;
+        win_timer = 0;
+        tmo_late_seen = 0;
         open_edge = edge_now;
         open_time = $realtime;
         open_obs = ($realtime - obs_write_time < 2 * 20ns - 1ns) ? obs_before : model.obs_cyc;
@@ -383,6 +439,16 @@ module tb_top #(
           open_guard_en[m]   = (m < NUM_MON) && model.mon_en[m];
           open_guard_code[m] = (m < NUM_MON) ? model.guard_code(m) : 0;
         end
+      end else if (win_open_seen) win_timer++;
+      // A WIN_TIMEOUT write accepted at this edge is the bound from the next cycle on
+      if (wt_accepting()) begin
+        logic [31:0] img;
+        img = m_merge(32'(wt_reg), avs_writedata_i, avs_byteenable_i);
+        wt_reg = int'(img[19:0]);
+        n_wt_writes++;
+        wt_write_edge  = edge_now;
+        wt_write_timer = win_open_seen ? win_timer : -1;
+        if (win_open_seen) n_wt_writes_in_window++;
       end
       prev_active = active;
     end
@@ -643,6 +709,10 @@ module tb_top #(
         "windows: %0d decided, %0d core edges counted, %0d count mismatches (lost or double-counted edges), %0d length mismatches, %0d pattern checks with %0d mismatches",
         n_windows_seen, n_counted_edges, n_count_mismatch, n_len_mismatch, n_pattern_checked,
         n_pattern_mismatch);
+    $display(
+        "time-outs: %0d (windows and held requests); of the windows, %0d with timer + 1 above the bound in force and %0d equal to it; %0d window cycles checked against max(WIN_TIMEOUT, 16) as written; %0d WIN_TIMEOUT writes, %0d in a window",
+        n_timeouts, n_tmo_past_bound, n_tmo_at_bound, n_timer_cycles, n_wt_writes,
+        n_wt_writes_in_window);
   endtask
 
   `include "tests_slack.svh"
@@ -678,6 +748,7 @@ module tb_top #(
       "cnt_saturation": test_cnt_saturation();
       "shadow_write": test_shadow_write();
       "bus_random": test_bus_random();
+      "timeout_lowered": test_timeout_lowered();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     traffic_on = 0;

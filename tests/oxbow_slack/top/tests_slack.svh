@@ -511,7 +511,6 @@ task automatic test_core_clock_stop();
   start_traffic();
   u_clk.set_ratio(1.0, 7);
   configure(64, 4, 16, 3000);
-  expected_timeout = 1;
   wr(R_CTRL, 32'h1);
   randomize_paths(0, 0, 0.0);
   sweep_and_check("before the stop");
@@ -559,7 +558,6 @@ task automatic test_core_reset_window();
   start_traffic();
   u_clk.set_ratio(0.5, 7);
   configure(64, 4, 16, 2000);
-  expected_timeout = 1;
   wr(R_CTRL, 32'h1);
   randomize_paths(0, 0, 0.0);
   sweep_and_check("before the core reset");
@@ -925,4 +923,303 @@ task automatic test_bus_random();
   $display(
       "bus_random: %0d reads and %0d writes in the background, %0d reads and %0d writes in all",
       n_traffic_reads, n_traffic_writes, u_bus.n_reads, u_bus.n_writes);
+endtask
+
+// ---------------------------------------------------------------------------
+// timeout_lowered: WIN_TIMEOUT written during a window, which acts at once
+// (section 13.1): to or below the running timer, the window times out at the
+// edge after the write's accepting edge; above it, at the new bound
+// (section 7); a sweep so closed aborts (section 12), a guard window is
+// discarded
+// ---------------------------------------------------------------------------
+localparam int TL_OBS = 200;  // window length, core cycles
+localparam int TL_TIMEOUT = 5000;  // the bound outside the lowered windows
+int tl_n_below = 0, tl_n_equal = 0, tl_n_above = 0, tl_n_done = 0, tl_n_guard = 0;
+int tl_n_busy_checked = 0;
+// The cases, run from one loop: sweep window (-1: a guard window), timer in
+// the cycle after the write's accepting edge, value written
+string tl_what[$];
+int tl_window[$], tl_timer[$], tl_value[$];
+
+function automatic void tl_plan(string what, int window, int t_force, int value);
+  tl_what.push_back(what);
+  tl_window.push_back(window);
+  tl_timer.push_back(t_force);
+  tl_value.push_back(value);
+endfunction
+
+// A write while the test holds the bus lock, just after a falling edge:
+// accepted at the next rising edge
+task automatic wr_locked(int addr, logic [31:0] data);
+  u_bus.write_now(addr, data);
+  void'(model.write(addr, data, 4'hF));
+endtask
+
+// STATUS with no sweep, no guard window, no record and trend idle (13.2):
+// only CROSS_BUSY (the abandoned window still out) and SLACK_WARN may be set
+task automatic tl_expect_status(string what, bit cross_busy, bit locked);
+  logic [31:0] got, exp;
+  exp = (32'(cross_busy) << 6) | (32'(model.warn_bits() != 0) << 7);
+  if (locked) u_bus.read_now(R_STATUS, got);
+  else rd(R_STATUS, got);
+  n_checks++;
+  if (got !== exp)
+    tb_error($sformatf("%s: STATUS 0x%02h, specification gives 0x%02h", what, got, exp));
+endtask
+
+// After a time-out: the abandoned window returns (CROSS_BUSY falls), and
+// its done is discarded (WINDOWS unchanged)
+task automatic tl_wait_cross_idle(string what);
+  logic [31:0] got;
+  int n = 0;
+  do begin
+    cycles(4);
+    rd(R_STATUS, got);
+    n++;
+  end while (got[6] === 1'b1 && n < 200);
+  if (got[6] !== 1'b0) tb_error($sformatf("%s: the crossing stayed busy", what));
+  tl_expect_status({what, ", crossing idle"}, 0, 0);
+  expect_rd(R_WINDOWS, {what, " WINDOWS"});
+endtask
+
+// The edge at which the window opened at o_edge closes by its time-out when
+// WIN_TIMEOUT = value is accepted at w_edge with the timer at t_force in the
+// next cycle (section 7: the first cycle with timer + 1 >= max(value, 16))
+function automatic longint tl_expected_close(longint w_edge, int t_force, int value);
+  int bound = int'(m_max(value, TIMEOUT_MIN));
+  return (t_force + 1 >= bound) ? w_edge + 1 : w_edge + (bound - t_force);
+endfunction
+
+// Window closed where the specification says; counts the kind of write
+task automatic tl_check_close(string what, longint o_edge, longint w_edge, int t_force, int value,
+                              longint tmo_before);
+  longint exp_edge = tl_expected_close(w_edge, t_force, value);
+  int bound = int'(m_max(value, TIMEOUT_MIN));
+  tb_check(n_timeouts == tmo_before + 1 && last_tout_open_edge == o_edge, $sformatf(
+           "%s: the window did not close by a time-out", what));
+  tb_check(last_tout_edge == exp_edge, $sformatf(
+           "%s: time-out %0d edges after the accepting edge of WIN_TIMEOUT = %0d (timer %0d), the specification gives %0d",
+           what,
+           last_tout_edge - w_edge,
+           value,
+           t_force,
+           exp_edge - w_edge
+           ));
+  if (t_force + 1 > bound) tl_n_below++;
+  else if (t_force + 1 == bound) tl_n_equal++;
+  else tl_n_above++;
+endtask
+
+// Sweep window k of a commanded sweep: WIN_TIMEOUT = value accepted at the
+// edge after which the timer is t_force. The bus lock is held from the
+// command on, so the write lands at that edge and no other command comes
+// between.
+task automatic tl_sweep_case(string what, int k, int t_force, int value);
+  longint o_edge, w_edge, tmo_before, exp_edge;
+  int aborts_before, done_before, windows_before;
+  int done_by;
+  bit by_done;
+  int n = 0;
+  k = k % DLY_BITS;
+  // A done comes by O + (OBS_CYC + 2) Tc + 3 Tclk (section 8.5)
+  done_by = int'(real'(TL_OBS + 2) * core_period_ps() / TCLK_PS) + 4;
+  aborts_before = model.n_aborts;
+  done_before = model.n_sweeps_done;
+  u_bus.lock.get(1);
+  @(negedge clk_i);
+  wr_locked(R_CMD, 32'h1);
+  while (!(win_open_seen && open_owner_sweep && model.sw_windows == k && win_timer == t_force - 1))
+  begin
+    @(negedge clk_i);
+    if (++n > 200000) begin
+      tb_error($sformatf("%s: sweep window %0d never reached timer %0d", what, k, t_force - 1));
+      u_bus.lock.put(1);
+      return;
+    end
+  end
+  o_edge = open_edge;
+  tmo_before = n_timeouts;
+  windows_before = model.windows;
+  wr_locked(R_WIN_TIMEOUT, 32'(value));
+  w_edge = wt_write_edge;
+  tb_check(wt_write_timer == t_force, $sformatf(
+           "%s: the write landed with the timer at %0d, planned %0d", what, wt_write_timer, t_force
+           ));
+  exp_edge = tl_expected_close(w_edge, t_force, value);
+  n = 0;
+  while (win_open_seen && open_edge == o_edge && n < 100000) begin
+    @(negedge clk_i);
+    n++;
+  end
+  by_done = exp_edge - o_edge > done_by;
+  if (by_done) begin
+    // The new bound lies beyond the window's done: the window completes and
+    // the sweep goes on
+    tb_check(n_timeouts == tmo_before && model.windows == windows_before + 1, $sformatf(
+             "%s: the window did not complete by its done before the bound %0d", what, value));
+    tl_n_done++;
+    wr_locked(R_WIN_TIMEOUT, 32'(TL_TIMEOUT));
+    u_bus.lock.put(1);
+    wait_sweep_end();
+  end else begin
+    if (exp_edge - o_edge > done_by - 30)
+      tb_error($sformatf("%s: planned time-out too close to the window's done", what));
+    tl_check_close(what, o_edge, w_edge, t_force, value, tmo_before);
+    tb_check(model.n_aborts == aborts_before + 1 && !model.in_sweep, $sformatf(
+             "%s: the time-out did not abort the sweep", what));
+    // The bound back before anything asks for a window; the sweep requests
+    // codes and enables 0 in ABORT (section 8.2), and the idle guard 0 as well
+    wr_locked(R_WIN_TIMEOUT, 32'(TL_TIMEOUT));
+    @(negedge clk_i);
+    expect_codes_zero(what);
+    // The abandoned window counts until at least O + (OBS_CYC - 1) Tc
+    if (edge_now + 2 - o_edge < TL_OBS - 10) begin
+      tl_expect_status({what, ", window abandoned"}, 1, 1);
+      tl_n_busy_checked++;
+    end
+    u_bus.lock.put(1);
+    n_checks++;
+    if (!model.events[E_SWEEP_ABORT] || !model.events[E_CORE_CLOCK] || model.events[E_SWEEP_DONE])
+      tb_error(
+          $sformatf(
+          "%s: model events 0x%02h, section 12 gives SWEEP_ABORT and CORE_CLOCK", what, model.events
+          ));
+  end
+  // RESULT, minima, trend and history as the model has them: after an
+  // abort unchanged (section 12)
+  check_events(what);
+  check_state(what);
+  check_last_slot(what);
+  if (!by_done) begin
+    tl_wait_cross_idle(what);
+    expect_codes_zero({what, ", crossing idle"});
+    sweep_and_check({what, ", the next sweep"});
+    check_events({what, ", the next sweep"});
+  end
+  tb_check(model.n_sweeps_done == done_before + 1, $sformatf(
+           "%s: no complete sweep in the case", what));
+endtask
+
+// A guard window (CTRL has GUARD_EN): the same write; the time-out discards
+// the window (CORE_CLOCK only, WINDOWS and the guard's verdicts unchanged)
+task automatic tl_guard_case(string what, int t_force, int value);
+  longint o_edge, w_edge, tmo_before;
+  int windows_before, guard_before;
+  int n = 0;
+  wr(R_CTRL, 32'h5);
+  u_bus.lock.get(1);
+  @(negedge clk_i);
+  wr_locked(R_EVENTS, 32'h7F);
+  while (!(win_open_seen && !open_owner_sweep && win_timer == t_force - 1)) begin
+    @(negedge clk_i);
+    if (++n > 200000) begin
+      tb_error($sformatf("%s: no guard window reached timer %0d", what, t_force - 1));
+      u_bus.lock.put(1);
+      return;
+    end
+  end
+  o_edge = open_edge;
+  tmo_before = n_timeouts;
+  windows_before = model.windows;
+  guard_before = model.n_guard_windows;
+  wr_locked(R_WIN_TIMEOUT, 32'(value));
+  w_edge = wt_write_edge;
+  tb_check(wt_write_timer == t_force, $sformatf(
+           "%s: the write landed with the timer at %0d, planned %0d", what, wt_write_timer, t_force
+           ));
+  n = 0;
+  while (win_open_seen && open_edge == o_edge && n < 100000) begin
+    @(negedge clk_i);
+    n++;
+  end
+  tl_check_close(what, o_edge, w_edge, t_force, value, tmo_before);
+  tl_n_guard++;
+  // The bound back and the guard stopped before its next request, held by
+  // the busy crossing, could time out
+  wr_locked(R_WIN_TIMEOUT, 32'(TL_TIMEOUT));
+  wr_locked(R_CTRL, 32'h1);
+  // Without run the guard requests codes and enables 0 (section 9)
+  cycles(4);
+  expect_codes_zero(what);
+  if (edge_now + 2 - o_edge < TL_OBS - 10) begin
+    tl_expect_status({what, ", window abandoned"}, 1, 1);
+    tl_n_busy_checked++;
+  end
+  u_bus.lock.put(1);
+  tb_check(model.windows == windows_before && model.n_guard_windows == guard_before, $sformatf(
+           "%s: the timed-out guard window was evaluated", what));
+  n_checks++;
+  if (!model.events[E_CORE_CLOCK] || model.events[E_SWEEP_ABORT])
+    tb_error($sformatf("%s: model events 0x%02h, section 12 gives CORE_CLOCK", what, model.events));
+  check_events(what);
+  tl_wait_cross_idle(what);
+  expect_rd(R_WARN, {what, " WARN"});
+  expect_rd(R_CNT_LAST, {what, " CNT_LAST"});
+  check_state(what);
+endtask
+
+task automatic test_timeout_lowered();
+  int n_random = 6;
+  void'($value$plusargs("cases=%d", n_random));
+  start_traffic();
+  u_clk.set_ratio(1.0, 7);
+  // The known input: OBS_CYC 200, SETTLE_CYC 1, WIN_TIMEOUT 5,000, SAR
+  configure(TL_OBS, 1, 16, TL_TIMEOUT);
+  wr(R_CTRL, 32'h1);
+  randomize_paths(0, 0, 0.3);
+  sweep_and_check("before the writes");
+  check_events("before the writes");
+  // To or below the timer: the time-out at the edge after the accepting edge
+  tl_plan("20 under timer 64, window 0", 0, 64, 20);
+  tl_plan("0 (acts as 16) under timer 37, window 1", 1, 37, 0);
+  tl_plan("timer + 1 = 102 at timer 101, window 2", 2, 101, 102);
+  tl_plan("15 (acts as 16) under timer 150, window 3", 3, 150, 15);
+  tl_plan("5 (acts as 16) at timer 15, window 4", 4, 15, 5);
+  tl_plan("16 at timer 16, window 0", 0, 16, 16);
+  // Above the timer: at the new bound, not the old one
+  tl_plan("timer + 2 = 42 at timer 40, window 1", 1, 40, 42);
+  tl_plan("120 above timer 50, window 2", 2, 50, 120);
+  tl_plan("3 (acts as 16) at timer 8, window 0", 0, 8, 3);
+  // Above the window's done: it completes, the sweep goes on
+  tl_plan("1,000 above timer 30, window 3", 3, 30, 1000);
+  for (int c = 0; c < n_random; c++) begin
+    int k = rnd_range(0, DLY_BITS - 1);
+    int t = rnd_range(16, 160);
+    int v;
+    case (c % 3)
+      0: v = rnd_range(0, t);
+      1: v = t + 1;
+      default: v = rnd_range(t + 2, 170);
+    endcase
+    tl_plan($sformatf("random %0d: %0d at timer %0d, window %0d", c, v, t, k), k, t, v);
+  end
+  // Guard windows between sweeps (window -1)
+  tl_plan("guard: 40 under timer 70", -1, 70, 40);
+  tl_plan("guard: 7 (acts as 16) under timer 45", -1, 45, 7);
+  tl_plan("guard: timer + 1 = 61 at timer 60", -1, 60, 61);
+  tl_plan("guard: 90 above timer 30", -1, 30, 90);
+  for (int m = 0; m < NUM_MON; m++) wr(R_WARN_CODE + m, 32'(rnd_range(1, CODE_MAX)));
+  foreach (tl_what[c]) begin
+    if (tl_window[c] >= 0) tl_sweep_case(tl_what[c], tl_window[c], tl_timer[c], tl_value[c]);
+    else tl_guard_case(tl_what[c], tl_timer[c], tl_value[c]);
+  end
+  // Guard windows run whole again, then a last sweep
+  wr(R_CTRL, 32'h5);
+  wait_windows(3);
+  wr(R_CTRL, 32'h1);
+  wait_sweep_end();
+  cycles(300);
+  sweep_and_check("after the guard cases");
+  check_events("after the guard cases");
+  check_all_hist("end");
+  stop_traffic();
+  $display(
+      "timeout_lowered: WIN_TIMEOUT written in %0d windows: %0d at or below the timer, %0d to timer + 1, %0d above it (time-out at the new bound), %0d beyond the done (completed); %0d of them guard windows; %0d sweeps aborted, %0d complete; %0d STATUS reads with the abandoned window out",
+      tl_n_below + tl_n_equal + tl_n_above + tl_n_done, tl_n_below, tl_n_equal, tl_n_above,
+      tl_n_done, tl_n_guard, model.n_aborts, model.n_sweeps_done, tl_n_busy_checked);
+  tb_check(
+      tl_n_below >= 4 && tl_n_equal >= 2 && tl_n_above >= 2 && tl_n_done >= 1 &&
+               tl_n_guard >= 2 && tl_n_busy_checked >= 4,
+      "a case of the plan was not reached");
+  tb_check(n_tmo_past_bound >= 4, "fewer than 4 time-outs with the timer past a lowered bound");
 endtask
