@@ -203,7 +203,6 @@ module tb_top #(
   longint wt_write_timer = -1;  // window timer in the cycle after it (-1: no window)
   longint last_tout_edge = -1;  // edge of the last window time-out
   longint last_tout_open_edge = -1;  // opening edge of that window
-  bit last_tout_sweep = 0;
   m_window last_window;
   // OBS_CYC reaches the crossing (obs_q) at the first idle edge after the
   // accepting edge: a toggle one edge after the write still counts the old value
@@ -412,7 +411,6 @@ module tb_top #(
         n_timeouts++;
         last_tout_edge = edge_now;
         last_tout_open_edge = open_edge;
-        last_tout_sweep = open_owner_sweep;
         if (open_owner_sweep) begin
           if (model.in_sweep) model.sweep_abort(1);
         end else model.guard_timeout();
