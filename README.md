@@ -326,7 +326,7 @@ predicting every result, status, history entry, minimum and trend figure:
 | slack_warn_o after the DEBOUNCE-th violating window | ≤ 8 clk_i cycles | `make test`, guard_warn: worst 2.78 clk_i cycles over 4 warning rises; cleared by WARN_CLEAR clean windows and by the host |
 | trend walks to its alarm at the predicted sweep | same sweep | `make test`, trend_alarm: every monitor alarms at the sweep the model predicts (10, 22 and 39; none for the rising ones); 64 trend updates of 1,024 edges each, as specified; unit test trend (three seeds): every slope and remaining-sweeps figure equal to the model |
 | history wrap, reads racing the writer | no torn entry | `make test`, hist_wrap (72 sweeps into 64 slots, every entry, minimum and sweep number equal), hist_race: 8,278 reads racing 24 records and trend updates, worst wait 33 cycles (specification bound 34), none torn |
-| error cases | specification section 12 | `make test`: core_clock_stop and core_reset_window (time-out at exactly WIN_TIMEOUT edges, sweep aborted, CORE_CLOCK, no history write), cnt_saturation, shadow_write (codes and masks written in a window take effect at the next boundary), abort_sweep, reset_in_sweep, linear_mode, sweep_timer, bus_random |
+| error cases | specification section 12 | `make test`: core_clock_stop and core_reset_window (time-out at exactly WIN_TIMEOUT edges, sweep aborted, CORE_CLOCK, no history write), timeout_lowered (WIN_TIMEOUT written in 20 windows, 16 of them sweep windows: lowered to or below the running timer + 1, the time-out at the edge after the write's accepting edge, the sweep aborted with the section 12 effects; above it, at the new bound; beyond the done, completed; every top test checks each window's time-out edge against the bound in force in each cycle), cnt_saturation, shadow_write (codes and masks written in a window take effect at the next boundary), abort_sweep, reset_in_sweep, linear_mode, sweep_timer, bus_random |
 | formal | codes only outside a window and a window only after the settle time; one RAM access per cycle; no lost or duplicated window | `make formal BLOCK=oxbow_slack` (outside CI): 7 tasks pass (k-induction and abc pdr at small configurations, 7 reachability covers); `make formal-faults`: 7 of 7 planted faults caught |
 | coverage | ≥ 90 % lines and branches | `make coverage BLOCK=oxbow_slack` (outside CI): 99.4 % lines (158 of 159; the CMD read arm of the csr is not hit), 100.0 % branches (206 of 206), one exclusion with its reason, 70 test-plan cover points hit |
 | mutants | 30 faults caught | `make mutants BLOCK=oxbow_slack` (outside CI): 30 killed, 0 survived, 0 waived (15 control, 15 datapath; 14 caught by the unit benches) |
