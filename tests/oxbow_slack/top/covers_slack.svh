@@ -75,8 +75,7 @@ always @(posedge clk_i) begin
   cv_code_q <= dly_code_o;
   cv_en_q <= mon_en_o;
   cv_code_req_q <= u_dut.u_dly_drive.code_req_i;
-  cv_wt_write_q <= avs_write_i && !avs_waitrequest_o && avs_address_i == 14'h008 &&
-      u_dut.u_dly_drive.win_open_o;
+  cv_wt_write_q <= wt_accepting() && u_dut.u_dly_drive.win_open_o;
   if (dly_code_o != cv_code_q || mon_en_o != cv_en_q) cv_since_change <= 1;
   else if (cv_since_change < 1000) cv_since_change <= cv_since_change + 1;
 end

@@ -1010,6 +1010,23 @@ task automatic tl_check_close(string what, longint o_edge, longint w_edge, int t
   else tl_n_above++;
 endtask
 
+// With the bus lock held and the window that opened at o_edge at timer
+// t_force - 1: WIN_TIMEOUT = value accepted at the next edge (the timer
+// t_force in the cycle after it), then the wait for that window to close
+task automatic tl_write_and_wait(string what, longint o_edge, int t_force, int value,
+                                 output longint w_edge);
+  int n = 0;
+  wr_locked(R_WIN_TIMEOUT, 32'(value));
+  w_edge = wt_write_edge;
+  tb_check(wt_write_timer == t_force, $sformatf(
+           "%s: the write landed with the timer at %0d, planned %0d", what, wt_write_timer, t_force
+           ));
+  while (win_open_seen && open_edge == o_edge && n < 100000) begin
+    @(negedge clk_i);
+    n++;
+  end
+endtask
+
 // Sweep window k of a commanded sweep: WIN_TIMEOUT = value accepted at the
 // edge after which the timer is t_force. The bus lock is held from the
 // command on, so the write lands at that edge and no other command comes
@@ -1040,18 +1057,9 @@ task automatic tl_sweep_case(string what, int k, int t_force, int value);
   o_edge = open_edge;
   tmo_before = n_timeouts;
   windows_before = model.windows;
-  wr_locked(R_WIN_TIMEOUT, 32'(value));
-  w_edge = wt_write_edge;
-  tb_check(wt_write_timer == t_force, $sformatf(
-           "%s: the write landed with the timer at %0d, planned %0d", what, wt_write_timer, t_force
-           ));
+  tl_write_and_wait(what, o_edge, t_force, value, w_edge);
   exp_edge = tl_expected_close(w_edge, t_force, value);
-  n = 0;
-  while (win_open_seen && open_edge == o_edge && n < 100000) begin
-    @(negedge clk_i);
-    n++;
-  end
-  by_done = exp_edge - o_edge > done_by;
+  by_done  = exp_edge - o_edge > done_by;
   if (by_done) begin
     // The new bound lies beyond the window's done: the window completes and
     // the sweep goes on
@@ -1122,16 +1130,7 @@ task automatic tl_guard_case(string what, int t_force, int value);
   tmo_before = n_timeouts;
   windows_before = model.windows;
   guard_before = model.n_guard_windows;
-  wr_locked(R_WIN_TIMEOUT, 32'(value));
-  w_edge = wt_write_edge;
-  tb_check(wt_write_timer == t_force, $sformatf(
-           "%s: the write landed with the timer at %0d, planned %0d", what, wt_write_timer, t_force
-           ));
-  n = 0;
-  while (win_open_seen && open_edge == o_edge && n < 100000) begin
-    @(negedge clk_i);
-    n++;
-  end
+  tl_write_and_wait(what, o_edge, t_force, value, w_edge);
   tl_check_close(what, o_edge, w_edge, t_force, value, tmo_before);
   tl_n_guard++;
   // The bound back and the guard stopped before its next request, held by
