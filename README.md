@@ -328,13 +328,12 @@ predicting every result, status, history entry, minimum and trend figure:
 | history wrap, reads racing the writer | no torn entry | `make test`, hist_wrap (72 sweeps into 64 slots, every entry, minimum and sweep number equal), hist_race: 8,278 reads racing 24 records and trend updates, worst wait 33 cycles (specification bound 34), none torn |
 | error cases | specification section 12 | `make test`: core_clock_stop and core_reset_window (time-out at exactly WIN_TIMEOUT edges, sweep aborted, CORE_CLOCK, no history write), timeout_lowered (WIN_TIMEOUT written in 20 windows, 16 of them sweep windows: lowered to or below the running timer + 1, the time-out at the edge after the write's accepting edge, the sweep aborted with the section 12 effects; above it, at the new bound; beyond the done, completed; every top test checks each window's time-out edge against the bound in force in each cycle), cnt_saturation, shadow_write (codes and masks written in a window take effect at the next boundary), abort_sweep, reset_in_sweep, linear_mode, sweep_timer, bus_random |
 | formal | codes only outside a window and a window only after the settle time; one RAM access per cycle; no lost or duplicated window | `make formal BLOCK=oxbow_slack` (outside CI): 7 tasks pass (k-induction and abc pdr at small configurations, 7 reachability covers); `make formal-faults`: 7 of 7 planted faults caught |
-| coverage | ≥ 90 % lines and branches | `make coverage BLOCK=oxbow_slack` (outside CI): 99.4 % lines (158 of 159; the CMD read arm of the csr is not hit), 100.0 % branches (206 of 206), one exclusion with its reason, 70 test-plan cover points hit |
-| mutants | 30 faults caught | `make mutants BLOCK=oxbow_slack` (outside CI): 30 killed, 0 survived, 0 waived (15 control, 15 datapath; 14 caught by the unit benches) |
+| coverage | ≥ 90 % lines and branches | `make coverage BLOCK=oxbow_slack` (outside CI, on 20b048b): 100.0 % lines (159 of 159), 100.0 % branches (206 of 206), one exclusion with its reason, 72 test-plan cover points hit |
+| mutants | 30 faults caught | `make mutants BLOCK=oxbow_slack` (outside CI): 30 killed, 0 survived, 0 waived (15 control, 15 datapath; 14 caught by the unit benches); after dly_drive's time-out assertions were restated, its four rows (M04, M05, M06, M27) were run again alone (`MUTANT_TABLE` of those rows): 4 killed |
 
-`make test` printed `oxbow_slack: 31 passed, 0 failed` in the CI run of commit
-43a90ee; the unit benches of core_count and dly_drive added after it ran in a
-clean clone of commit a1034c1: 9 unit runs passed, one listed as a known
-failure (below).
+`make test` printed `oxbow_slack: 39 passed, 0 failed` (`bash .ci/run` on a
+clean clone of 20b048b: 29 top runs over the four configurations, 10 unit
+runs, dly_drive's tmo_lower among them).
 
 Synthesis (`make synth BLOCK=oxbow_slack`, once): 20,851 cells, 2,923 flops,
 411,742 µm² with the SRAM macro; OpenSTA before placement, data paths:
@@ -751,12 +750,12 @@ the four are empty):
 
 - **CI time: the eight-core target of 30 minutes is not met, and the
   two-core target of 90 minutes not shown.** `bash .ci/run` on a clean clone
-  of e78eaf8 with an empty HOME and CI=true, on eight cores (a gate-level
-  run beside it for its first 50 minutes), exited 0 after 4,521 s (75
-  minutes): lint and elab about one minute, `make test` (296 passed, 0
-  failed, across the seven blocks) about 54 minutes, then the closure checks
-  of oxbow_monitor, oxbow_spare and oxbow_ijtag three at a time (oxbow_ijtag's
-  mutants alone 1,167 s on two jobs). Earlier, a two-core run (`taskset -c 0,1`) of ad8ff2a beside other
+  of 20b048b with an empty HOME and CI=true, on eight cores (`make coverage
+  BLOCK=oxbow_slack` beside it for its first 15 minutes), exited 0 after
+  2,920 s (49 minutes): lint and elab about half a minute, `make test` (298
+  passed, 0 failed, across the seven blocks) about 30 minutes, then the
+  closure checks of oxbow_monitor, oxbow_spare and oxbow_ijtag three at a
+  time, about 19 minutes (oxbow_ijtag's mutants 709 s on two jobs). Earlier, a two-core run (`taskset -c 0,1`) of ad8ff2a beside other
   work was stopped after 60.5 minutes still in `make test`. The largest costs
   are the oxbow_slack top bench, whose test tasks Verilator inlines into one
   110,000-line coroutine (about eight minutes of compile per configuration,
