@@ -29,20 +29,13 @@ command -v openroad >/dev/null || { echo "FAIL openroad not on PATH"; fail=1; }
 [ "$fail" -eq 0 ] || { echo "pnr-check: FAILED"; exit 1; }
 
 # The clocks the block asks for: its SDC evaluated with every command but
-# create_clock stubbed out; and its port delays that name neither -min nor
-# -max, which set the minimum to the maximum (6 ns here), so that no port hold
-# check can fail. Corners as the platform defines them (CORNERS = slow fast).
+# create_clock stubbed out. Corners as the platform defines them (CORNERS =
+# slow fast).
 timeout 1200 openroad -exit -no_init -threads 1 -no_splash /dev/stdin >"$OUT" 2>&1 <<'EOF'
 set sdc [interp create]
 $sdc eval {
   set clocks {}
-  set delays_min_is_max 0
   proc unknown {args} { return "" }
-  proc port_delay {arglist} {
-    if {"-min" ni $arglist && "-max" ni $arglist} { incr ::delays_min_is_max }
-  }
-  proc set_input_delay {args} { port_delay $args }
-  proc set_output_delay {args} { port_delay $args }
   proc create_clock {args} {
     set name [lsearch $args -name]
     set period [lsearch $args -period]
@@ -52,7 +45,6 @@ $sdc eval {
 $sdc eval [read [open $env(SDC)]]
 set expected [$sdc eval {set clocks}]
 puts "CHECK sdc_clocks [llength $expected]"
-puts "CHECK sdc_port_delays_min_is_max [$sdc eval {set delays_min_is_max}]"
 define_corners slow fast
 read_liberty -corner slow $env(LIBS)/sg13g2_stdcell_slow_1p08V_125C.lib
 read_liberty -corner fast $env(LIBS)/sg13g2_stdcell_fast_1p32V_m40C.lib
@@ -61,8 +53,10 @@ read_db $env(RESULTS)/6_final.odb
 # with the clock edge it is given against (rise, or fall with -clock_fall),
 # and then set. A port whose maximum and minimum are given against different
 # edges (or clocks) is timed for setup from an arrival that its minimum says
-# cannot occur, or the reverse.
+# cannot occur, or the reverse; a delay that names neither -min nor -max sets
+# the minimum to the maximum (6 ns here), so that no port hold check can fail.
 array set port_edges {}
+set delays_min_is_max 0
 proc record_port_delay {kind arglist} {
   set clock none
   set edge rise
@@ -81,7 +75,10 @@ proc record_port_delay {kind arglist} {
       lappend positional $arg
     }
   }
-  if {$sides eq {}} { set sides {min max} }
+  if {$sides eq {}} {
+    incr ::delays_min_is_max
+    set sides {min max}
+  }
   foreach pin [sta::get_port_pins_error "pins" [lindex $positional 1]] {
     foreach side $sides {
       set key "$kind,[get_full_name $pin],$side"
@@ -111,6 +108,7 @@ foreach key [lsort [array names port_edges *,max]] {
   }
 }
 puts "CHECK sdc_port_delay_edge_mismatches $edge_mismatches"
+puts "CHECK sdc_port_delays_min_is_max $delays_min_is_max"
 puts "CHECK sdc_port_delays_recorded [array size port_edges]"
 read_spef $env(RESULTS)/6_final.spef
 set_propagated_clock [all_clocks]
